@@ -1,0 +1,265 @@
+Gavial-MSM architecture
+=======================
+
+The engine runs one window per pass over the inputs. In each pass the points
+and scalars are fetched again, every scalar is recoded into the signed digit
+of the pass's window, and the point is accumulated into the bucket that the
+digit selects. Bucket additions are affine and are collected into batches of
+up to ``BATCH_MAX`` additions to distinct buckets, so that one field inversion
+serves the whole batch. When the accumulation has ended, the buckets are
+reduced to the window sum ``S_w`` in XYZZ coordinates, and the window sum is
+folded into the running total by Horner's rule, ``T = 2^c * T + S_w``, with
+the windows taken from the top down. After the last window the total is
+converted to affine and written to the completion record.
+
+Units
+-----
+
+.. code-block:: text
+
+   AXI4-Lite --> gv_host --(pass control, flush)--> every unit
+                    |  ^
+           AXI4 rd  |  | bad input, window results
+                    v  |
+                 gv_ingest --> gv_recode --> gv_sched --(denominators)--> gv_finv
+                    |                        |   ^  \                       |
+                    |          bucket reads, |   |   \--(operands)--> gv_padd <-- inverses
+                    |          direct writes |   |                       |   \
+                    |                        v   | landed                |    pair results --> gv_sched
+                    |                      gv_reduce <--(write-backs)----/
+                    |                        |
+                    +-------------+----------+---- gv_fmul (shared multiplier) ----+
+                                  gv_finv, gv_padd
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - gv_host
+     - AXI4-Lite registers, descriptor fetch and checks, job controller
+       (window loop, pass start, stop, drain), completion writer, interrupt,
+       AXI4 read master (routes responses by ID) and write master
+   * - gv_ingest
+     - fetch sequencer in 16-element groups, landing storage, element
+       assembly in index order, encoding and range checks, on-curve check on
+       the first pass, first-bad-element resolution
+   * - gv_recode
+     - signed digit of the pass's window with a carry lookahead over the
+       whole scalar, bucket index and sign, y negation, zero digits and
+       infinity points dropped, end-of-input accounting
+   * - gv_sched
+     - bucket table (busy bit and parking slot), occupancy check and
+       classification, denominator, batch assembly into three batch contexts,
+       collision store and re-entry queue
+   * - gv_fmul
+     - pipelined Montgomery multiplier with add and subtract lanes, client
+       arbiter, tagged result bus
+   * - gv_finv
+     - forward prefix products in interleaved lanes, product tree, divstep
+       inverter, back pass, single inversions for gv_reduce
+   * - gv_padd
+     - operand store, lambda, x3 and y3 through the multiplier, write-back to
+       the bucket or to the collision store, slot retirement
+   * - gv_reduce
+     - bucket memory with SEC-DED, occupancy bits, port arbiter, segmented
+       XYZZ running sums, window combination, acceptance tests, checkpoint,
+       conversion of the total to affine
+
+Field elements travel between units as ``FIELD_BITS``-wide values in
+Montgomery form, always fully reduced (below ``p``). The cross-unit types are
+packed structs and enums in ``gv_pkg``. Every flow-controlled interface is
+valid/ready: a transfer happens in a cycle with both high, valid never waits
+for ready, and the payload holds while valid is high and ready low. The
+exceptions are named below, where the receiver must take every transfer.
+
+Pass control
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``pass_start``, ``pass_cfg``
+     - host, every unit
+     - one-cycle pulse that starts a pass. ``pass_cfg`` (``pass_cfg_t``) is
+       stable from the pulse until the pass's ``win_done``. A pass is started
+       only while every unit reports idle
+   * - ``flush``
+     - host, every unit
+     - level. While it is high every unit drops the work of the pass, takes
+       no input and drives no valid. The host holds it until every unit
+       reports idle
+   * - ``*_idle``
+     - every unit, host
+     - the unit holds no work of the pass and has no request or result in
+       flight
+
+Reads
+-----
+
+``gv_ingest`` issues its reads through the read master in ``gv_host``.
+``ing_rd_req`` (``rd_req_t``) is valid/ready, with ID 1 for scalars and 2 for
+points. ``ing_rd_beat`` (``rd_beat_t``) carries every beat of IDs 1 and 2 with
+its own RRESP and has no ready, because a read is issued only against
+reserved landing space. Beats of one ID arrive in request order.
+
+``bad_valid`` is a one-cycle pulse from ``gv_ingest`` with the reason and the
+index of the first bad element, sent once every lower element has finished
+every check. The host then stops the job.
+
+Element and point streams
+-------------------------
+
+``elem`` (``gv_ingest`` to ``gv_recode``) carries every element of the pass in
+index order: ``elem_meta_t`` (index, infinity, last), x and y in Montgomery
+form and the 256-bit scalar. ``last`` marks the element with the highest
+index.
+
+``pt`` (``gv_recode`` to ``gv_sched``) carries only points with a nonzero
+digit that are not at infinity, in index order: ``point_meta_t`` (index,
+bucket ``|d| - 1``, negative), x, and y already negated for a negative digit.
+``input_done`` is a level from the cycle after the last element has been
+taken and every point it produced has been accepted, until the next
+``pass_start``.
+
+Bucket memory ports
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface
+     - from, to
+     - meaning
+   * - ``brd`` request
+     - sched, reduce
+     - valid/ready read of one bucket
+   * - ``brd_rsp``
+     - reduce, sched
+     - no ready. One response for every request, in request order:
+       ``bkt_rd_status_t`` (occupied, uncorrectable) and x, y, which are valid
+       when occupied. A corrected word is returned corrected
+   * - ``swr``
+     - sched, reduce
+     - valid/ready. ``BW_SET`` writes x, y and marks the bucket occupied (a
+       point taken by an empty bucket), ``BW_CLEAR`` marks it empty (a
+       cancellation)
+   * - ``pwr``
+     - padd, reduce
+     - valid/ready write-back of an addition's result, marks the bucket
+       occupied
+   * - ``landed``
+     - reduce, sched
+     - no ready, at most one per cycle. The bucket's write (from ``swr`` or
+       ``pwr``) has been done, and a later read returns it
+
+The bucket memory has one port and takes one whole entry per access. Its
+arbiter serves ``pwr`` first, then ``swr``, then ``brd``, then the scrubber.
+``gv_sched`` never reads a bucket whose write has not landed.
+
+The entry of bucket ``b`` is ``u_reduce.u_bucket_ram.mem[b]``, a
+``gv_ram_1rw`` array. The data vector ``{y, x}`` (x in the low ``FE`` bits) is
+zero-padded to ``64 * BW`` bits with ``BW = ceil(2 * FE / 64)``, and 64-bit word
+``k`` of it is stored with its eight Hsiao check bits as bits
+``72k + 71 : 72k`` of the entry, check bits on top. ``u_reduce.occupied_q``
+holds one occupancy bit per bucket. Both are observation points of the
+testbench, as is the ``accum_done`` net of ``gv_msm``.
+
+Batches
+-------
+
+``gv_sched`` fills three batch contexts (ids 0, 1, 2, used in turn). A slot is
+one addition or doubling. A context is reused only after ``batch_free`` names
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface
+     - from, to
+     - meaning
+   * - ``op``
+     - sched, padd
+     - ``slot_op_t`` (batch, slot, kind, bucket, collision entry) and the
+       operands x1, y1, x2, y2. An addition forms ``(x1, y1) + (x2, y2)`` with
+       the denominator ``x2 - x1``, a doubling forms ``2 * (x1, y1)`` with the
+       denominator ``2 * y1``. The op of a slot is accepted no later than its
+       denominator
+   * - ``den``
+     - sched, finv
+     - ``den_meta_t``. ``DEN_SLOT`` carries the slot's nonzero denominator,
+       with the slots of a batch numbered from 0 in order. ``DEN_CLOSE``
+       closes the batch with its slot count, after its last ``DEN_SLOT``
+   * - ``inv_idle``
+     - finv, sched
+     - level. A batch closed now would start its tree at once. It is a hint
+       for the closure rule only
+   * - ``inv``
+     - finv, padd
+     - ``inv_meta_t`` (batch, slot, last) and the inverse of the slot's
+       denominator, in any order within a batch. ``last`` marks the final
+       inverse of the batch
+   * - ``pair``
+     - padd, sched
+     - the result of a pair addition for the collision entry that it names
+   * - ``batch_free``
+     - padd, sched
+     - no ready, one-cycle pulse. Every slot of the batch has retired (its
+       bucket write or pair result was accepted)
+   * - ``accum_done``
+     - sched, reduce
+     - one-cycle pulse. The input is exhausted, the scheduler and collision
+       store are empty, every batch is free and every bucket write has landed
+   * - ``sched_fail``, ``finv_fail``
+     - sched, finv to reduce
+     - one-cycle pulse that marks the pass's window failed (an impossible
+       classification, a zero at the inverter)
+
+Multiplier
+----------
+
+``gv_fmul`` takes one request per cycle from five clients in fixed priority,
+client 0 highest: ``gv_padd`` (0), ``gv_finv`` back pass and tree (1),
+``gv_reduce`` (2), ``gv_finv`` forward lanes (3) and ``gv_ingest`` (4). A
+request is accepted in a cycle with its valid and ready high, and ready may
+depend on the valids of higher-priority clients. The result returns exactly
+``gv_pkg::fmul_latency(FIELD_BITS)`` cycles later on the client's
+``res_valid`` bit with the request's tag, and clients take every result, so
+each reserves room for it when it issues.
+
+A request (``fmul_ctrl_t`` and operands a, b, c, d) computes:
+
+- ``A = a``, ``a + c`` or ``a - c`` (``pre``)
+- ``B = b``, or ``B = A`` when ``square`` is set
+- ``M = A * B * R^-1 mod p``
+- ``result = M``, ``M + d``, ``M - d``, ``d - M`` or ``3 * M`` (``post``)
+
+every operand below ``p`` and every result fully reduced.
+
+Single inversions
+-----------------
+
+``sinv_req`` (reduce to finv) is valid/ready with one value in Montgomery form,
+and at most one is outstanding. ``sinv_rsp`` has no ready and returns its
+Montgomery inverse, or ``zero`` set when the value was zero.
+
+Counters and scrubbing
+----------------------
+
+``stat_evt`` (``stat_evt_t``) holds one-cycle event bits that the host counts
+in its fault and performance counters. ``gv_msm`` forms the bucket addition,
+batch and multiplier slot events from the interfaces above, and
+``gv_reduce`` gives the ECC events. ``scrub_enable`` and ``scrub_interval``
+come from the SCRUB registers.
+
+Window results
+--------------
+
+``win_done`` is a one-cycle pulse from ``gv_reduce`` after the pass's
+reduction, the combination into the total and the acceptance tests, with
+``win_status`` (``WIN_OK``, ``WIN_FAILED`` for a retry, ``WIN_PERM``). On a
+pass with ``pass_cfg.convert`` set, ``result_x``, ``result_y`` and
+``result_inf`` hold the affine total in Montgomery form with it.
