@@ -1,0 +1,394 @@
+// Bucket reads and the classification of each point against its bucket.
+module gv_sched_classify
+  import gv_pkg::*;
+#(
+    parameter int FIELD_BITS = 381,
+    parameter int BUCKET_ADDR_BITS = 12,
+    parameter logic [FIELD_BITS-1:0] P_MOD = '1,
+    parameter int READ_QUEUE_DEPTH = 4,
+    parameter int WRITE_DEPTH = 4,
+    parameter int SLOT_DEPTH = 4,
+    localparam int FE = FIELD_BITS,
+    localparam int READ_QUEUE_COUNT_BITS = $clog2(READ_QUEUE_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // TAKEN BUCKETS
+    input  logic                             take_valid_i,
+    input  logic [     BUCKET_ADDR_BITS-1:0] take_bucket_i,
+    input  logic [                   FE-1:0] take_x_i,
+    input  logic [                   FE-1:0] take_y_i,
+    output logic [READ_QUEUE_COUNT_BITS-1:0] read_queue_count_o,
+
+    // BUCKET READS
+    output logic                                  brd_valid_o,
+    input  logic                                  brd_ready_i,
+    output logic           [BUCKET_ADDR_BITS-1:0] brd_bucket_o,
+    input  logic                                  brd_rsp_valid_i,
+    input  bkt_rd_status_t                        brd_rsp_status_i,
+    input  logic           [              FE-1:0] brd_rsp_x_i,
+    input  logic           [              FE-1:0] brd_rsp_y_i,
+
+    // DIRECT BUCKET WRITES
+    output logic                              bwr_valid_o,
+    input  logic                              bwr_ready_i,
+    output bkt_wr_op_e                        bwr_op_o,
+    output logic       [BUCKET_ADDR_BITS-1:0] bwr_bucket_o,
+    output logic       [              FE-1:0] bwr_x_o,
+    output logic       [              FE-1:0] bwr_y_o,
+
+    // SLOTS FOR A BATCH
+    output logic                              slot_valid_o,
+    input  logic                              slot_ready_i,
+    output slot_kind_e                        slot_kind_o,
+    output logic       [BUCKET_ADDR_BITS-1:0] slot_bucket_o,
+    output logic       [              FE-1:0] slot_x1_o,
+    output logic       [              FE-1:0] slot_y1_o,
+    output logic       [              FE-1:0] slot_x2_o,
+    output logic       [              FE-1:0] slot_y2_o,
+    output logic       [              FE-1:0] slot_den_o,
+
+    output logic       win_fail_o,
+    output logic       absorb_o,    // a point has been classified
+    output logic [3:0] held_o,      // points between the table and the outputs
+    output logic       quiet_o,     // nothing here can still add a slot
+    output logic       idle_o
+);
+
+  `include "gv_assert.svh"
+
+  localparam int QUEUE_PTR_BITS = (READ_QUEUE_DEPTH > 1) ? $clog2(READ_QUEUE_DEPTH) : 1;
+  localparam int MAX_DEPTH = (WRITE_DEPTH > SLOT_DEPTH) ? WRITE_DEPTH : SLOT_DEPTH;
+  localparam int FLIGHT_BITS = $clog2(MAX_DEPTH + 1) + 1;
+  localparam int WRITE_COUNT_BITS = $clog2(WRITE_DEPTH + 1);
+  localparam int SLOT_FIFO_COUNT_BITS = $clog2(SLOT_DEPTH + 1);
+  localparam int CHUNK_BITS = 64;
+  localparam int CHUNKS = (FE + CHUNK_BITS - 1) / CHUNK_BITS;
+  localparam int PAD_BITS = CHUNKS * CHUNK_BITS;
+  localparam int CTL_BITS = BUCKET_ADDR_BITS + 2;
+
+  function automatic logic [QUEUE_PTR_BITS-1:0] next_ptr(input logic [QUEUE_PTR_BITS-1:0] ptr);
+    return (ptr == QUEUE_PTR_BITS'(READ_QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic logic [CHUNKS-1:0] zero_chunks(input logic [FE-1:0] value);
+    logic [PAD_BITS-1:0] padded;
+    padded = PAD_BITS'(value);
+    for (int c = 0; c < CHUNKS; c++) zero_chunks[c] = (padded[c*CHUNK_BITS+:CHUNK_BITS] == '0);
+  endfunction
+
+  // READ QUEUE
+  // Points wait here from the lookup to the response of their bucket read.
+  logic [BUCKET_ADDR_BITS-1:0] queue_bucket_q[READ_QUEUE_DEPTH];
+  logic [FE-1:0] queue_x_q[READ_QUEUE_DEPTH];
+  logic [FE-1:0] queue_y_q[READ_QUEUE_DEPTH];
+  logic [QUEUE_PTR_BITS-1:0] queue_tail_q, queue_issue_q, queue_head_q;
+  logic [READ_QUEUE_COUNT_BITS-1:0] queue_count_q, queue_unsent_q;
+  logic [FLIGHT_BITS-1:0] flight_q;  // reads issued and not yet classified
+  logic [WRITE_COUNT_BITS-1:0] write_count;
+  logic [SLOT_FIFO_COUNT_BITS-1:0] slot_count;
+  logic read_credit, read_fire, response;
+  logic stage4_valid_q;
+
+  // A read is issued only when both output queues have room for its
+  // outcome, because the response cannot be held back.
+  assign read_credit =
+      ((FLIGHT_BITS'(write_count) + flight_q) < FLIGHT_BITS'(WRITE_DEPTH)) &&
+      ((FLIGHT_BITS'(slot_count) + flight_q) < FLIGHT_BITS'(SLOT_DEPTH));
+
+  assign brd_valid_o = (queue_unsent_q != '0) && read_credit && !clear_i;
+  assign brd_bucket_o = queue_bucket_q[queue_issue_q];
+  assign read_fire = brd_valid_o && brd_ready_i;
+  assign response = brd_rsp_valid_i && !clear_i;
+  assign read_queue_count_o = queue_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_tail_q <= '0;
+      queue_issue_q <= '0;
+      queue_head_q <= '0;
+      queue_count_q <= '0;
+      queue_unsent_q <= '0;
+      flight_q <= '0;
+    end else if (clear_i) begin
+      queue_tail_q <= '0;
+      queue_issue_q <= '0;
+      queue_head_q <= '0;
+      queue_count_q <= '0;
+      queue_unsent_q <= '0;
+      flight_q <= '0;
+    end else begin
+      if (take_valid_i) queue_tail_q <= next_ptr(queue_tail_q);
+      if (read_fire) queue_issue_q <= next_ptr(queue_issue_q);
+      if (response) queue_head_q <= next_ptr(queue_head_q);
+      queue_count_q <= queue_count_q + READ_QUEUE_COUNT_BITS'(take_valid_i) - READ_QUEUE_COUNT_BITS'(response);
+      queue_unsent_q <= queue_unsent_q + READ_QUEUE_COUNT_BITS'(take_valid_i) - READ_QUEUE_COUNT_BITS'(read_fire);
+      flight_q <= flight_q + FLIGHT_BITS'(read_fire) - FLIGHT_BITS'(stage4_valid_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_valid_i) begin
+      queue_bucket_q[queue_tail_q] <= take_bucket_i;
+      queue_x_q[queue_tail_q] <= take_x_i;
+      queue_y_q[queue_tail_q] <= take_y_i;
+    end
+  end
+
+  // STAGE 1: RESPONSE AND POINT
+  // Coordinates of an empty or uncorrectable bucket are zeroed here, because
+  // the lanes below take reduced operands only.
+  logic stage1_valid_q;
+  logic [BUCKET_ADDR_BITS-1:0] stage1_bucket_q;
+  logic stage1_occupied_q, stage1_uncorrectable_q;
+  logic [FE-1:0] stage1_x1_q, stage1_y1_q, stage1_x2_q, stage1_y2_q;
+  logic bucket_usable;
+
+  assign bucket_usable = brd_rsp_status_i.occupied && !brd_rsp_status_i.uncorrectable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+    end else begin
+      stage1_valid_q <= response;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (response) begin
+      stage1_bucket_q <= queue_bucket_q[queue_head_q];
+      stage1_occupied_q <= bucket_usable;
+      stage1_uncorrectable_q <= brd_rsp_status_i.uncorrectable;
+      stage1_x1_q <= bucket_usable ? brd_rsp_x_i : '0;
+      stage1_y1_q <= bucket_usable ? brd_rsp_y_i : '0;
+      stage1_x2_q <= queue_x_q[queue_head_q];
+      stage1_y2_q <= queue_y_q[queue_head_q];
+    end
+  end
+
+  // STAGES 2 AND 3: MODULAR LANES
+  // The lanes carry the operands in their tags to keep them aligned with
+  // x2 - x1, y1 + y2 and 2 * y1.
+  logic stage2_live_q, stage3_live_q;
+  logic dx_valid, sum_valid, double_valid, stage3_valid;
+  logic [FE-1:0] stage3_dx, stage3_sum, stage3_double;
+  logic [CTL_BITS-1:0] stage3_ctl;
+  logic [2*FE-1:0] stage3_bucket_point, stage3_new_point;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_live_q <= 1'b0;
+      stage3_live_q <= 1'b0;
+    end else if (clear_i) begin
+      stage2_live_q <= 1'b0;
+      stage3_live_q <= 1'b0;
+    end else begin
+      stage2_live_q <= stage1_valid_q;
+      stage3_live_q <= stage2_live_q;
+    end
+  end
+
+  gv_modadd #(
+      .WIDTH   (FE),
+      .MODULUS (P_MOD),
+      .TAG_BITS(CTL_BITS)
+  ) u_dx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stage1_valid_q),
+      .sub_i      (1'b1),
+      .a_i        (stage1_x2_q),
+      .b_i        (stage1_x1_q),
+      .tag_i      ({stage1_bucket_q, stage1_occupied_q, stage1_uncorrectable_q}),
+      .out_valid_o(dx_valid),
+      .sum_o      (stage3_dx),
+      .tag_o      (stage3_ctl)
+  );
+
+  gv_modadd #(
+      .WIDTH   (FE),
+      .MODULUS (P_MOD),
+      .TAG_BITS(2 * FE)
+  ) u_sum (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stage1_valid_q),
+      .sub_i      (1'b0),
+      .a_i        (stage1_y1_q),
+      .b_i        (stage1_y2_q),
+      .tag_i      ({stage1_y1_q, stage1_x1_q}),
+      .out_valid_o(sum_valid),
+      .sum_o      (stage3_sum),
+      .tag_o      (stage3_bucket_point)
+  );
+
+  gv_modadd #(
+      .WIDTH   (FE),
+      .MODULUS (P_MOD),
+      .TAG_BITS(2 * FE)
+  ) u_double (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stage1_valid_q),
+      .sub_i      (1'b0),
+      .a_i        (stage1_y1_q),
+      .b_i        (stage1_y1_q),
+      .tag_i      ({stage1_y2_q, stage1_x2_q}),
+      .out_valid_o(double_valid),
+      .sum_o      (stage3_double),
+      .tag_o      (stage3_new_point)
+  );
+
+  // Lane valids are cleared by reset only, so an op that was in the lanes
+  // during a flush is dropped here.
+  assign stage3_valid = stage3_live_q && dx_valid && sum_valid && double_valid && !clear_i;
+
+  // STAGE 4: ZERO AND EQUALITY TESTS PER CHUNK
+  logic [CHUNKS-1:0] stage4_dx_zero_q, stage4_sum_zero_q, stage4_y_equal_q;
+  logic [BUCKET_ADDR_BITS-1:0] stage4_bucket_q;
+  logic stage4_occupied_q, stage4_uncorrectable_q;
+  logic [FE-1:0] stage4_x1_q, stage4_y1_q, stage4_x2_q, stage4_y2_q, stage4_dx_q, stage4_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage4_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      stage4_valid_q <= 1'b0;
+    end else begin
+      stage4_valid_q <= stage3_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage3_valid) begin
+      stage4_dx_zero_q <= zero_chunks(stage3_dx);
+      stage4_sum_zero_q <= zero_chunks(stage3_sum);
+      stage4_y_equal_q <= zero_chunks(stage3_bucket_point[2*FE-1:FE] ^ stage3_new_point[2*FE-1:FE]);
+      {stage4_bucket_q, stage4_occupied_q, stage4_uncorrectable_q} <= stage3_ctl;
+      {stage4_y1_q, stage4_x1_q} <= stage3_bucket_point;
+      {stage4_y2_q, stage4_x2_q} <= stage3_new_point;
+      stage4_dx_q <= stage3_dx;
+      stage4_double_q <= stage3_double;
+    end
+  end
+
+  // DECISION
+  logic same_x, opposite_y, same_y;
+  logic to_write, to_slot, failed;
+  bkt_wr_op_e write_op;
+  logic [FE-1:0] write_x, write_y;
+  slot_kind_e kind;
+
+  always_comb begin
+    same_x = &stage4_dx_zero_q;
+    opposite_y = &stage4_sum_zero_q;
+    same_y = &stage4_y_equal_q;
+    to_write = 1'b1;
+    failed = 1'b0;
+    write_op = BW_SET;
+    write_x = stage4_x2_q;
+    write_y = stage4_y2_q;
+    kind = OP_ADD_BUCKET;
+    if (!stage4_occupied_q) begin
+      failed = stage4_uncorrectable_q;
+    end else if (!same_x) begin
+      to_write = 1'b0;
+    end else if (opposite_y) begin
+      write_op = BW_CLEAR;
+    end else if (same_y) begin
+      to_write = 1'b0;
+      kind = OP_DBL_BUCKET;
+    end else begin
+      // Equal x with unrelated y values is not a curve case, so the bucket
+      // is kept as it was and the window is retried.
+      failed  = 1'b1;
+      write_x = stage4_x1_q;
+      write_y = stage4_y1_q;
+    end
+    to_slot = !to_write;
+  end
+
+  // OUTPUT QUEUES
+  logic write_push, write_ready, write_valid;
+  logic slot_push, slot_fifo_ready, slot_fifo_valid;
+
+  assign write_push = stage4_valid_q && to_write && !clear_i;
+  assign slot_push  = stage4_valid_q && to_slot && !clear_i;
+
+  gv_fifo #(
+      .WIDTH(1 + BUCKET_ADDR_BITS + 2 * FE),
+      .DEPTH(WRITE_DEPTH)
+  ) u_write_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (write_push),
+      .in_ready_o (write_ready),
+      .in_data_i  ({write_op, stage4_bucket_q, write_y, write_x}),
+      .out_valid_o(write_valid),
+      .out_ready_i(bwr_ready_i && !clear_i),
+      .out_data_o ({bwr_op_o, bwr_bucket_o, bwr_y_o, bwr_x_o}),
+      .count_o    (write_count)
+  );
+
+  assign bwr_valid_o = write_valid && !clear_i;
+
+  gv_fifo #(
+      .WIDTH(2 + BUCKET_ADDR_BITS + 5 * FE),
+      .DEPTH(SLOT_DEPTH)
+  ) u_slot_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(clear_i),
+      .in_valid_i(slot_push),
+      .in_ready_o(slot_fifo_ready),
+      .in_data_i({
+        kind,
+        stage4_bucket_q,
+        (kind == OP_DBL_BUCKET) ? stage4_double_q : stage4_dx_q,
+        stage4_y2_q,
+        stage4_x2_q,
+        stage4_y1_q,
+        stage4_x1_q
+      }),
+      .out_valid_o(slot_fifo_valid),
+      .out_ready_i(slot_ready_i && !clear_i),
+      .out_data_o({
+        slot_kind_o, slot_bucket_o, slot_den_o, slot_y2_o, slot_x2_o, slot_y1_o, slot_x1_o
+      }),
+      .count_o(slot_count)
+  );
+
+  assign slot_valid_o = slot_fifo_valid && !clear_i;
+
+  // WINDOW FAILURE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_fail_o <= 1'b0;
+    end else begin
+      win_fail_o <= stage4_valid_q && failed && !clear_i;
+    end
+  end
+
+  // STATUS
+  assign absorb_o = stage4_valid_q && !clear_i;
+  assign held_o = 4'(queue_count_q) + 4'(stage1_valid_q) + 4'(stage2_live_q) + 4'(stage3_live_q) + 4'(stage4_valid_q);
+  assign quiet_o = (queue_count_q == '0) && (flight_q == '0) && !slot_fifo_valid;
+  assign idle_o = quiet_o && !write_valid;
+
+  // ASSERTIONS
+  `GV_ASSERT(classify_queue_room,
+             take_valid_i |-> (queue_count_q < READ_QUEUE_COUNT_BITS'(READ_QUEUE_DEPTH)))
+  `GV_ASSERT(classify_response_expected, response |-> (queue_count_q != queue_unsent_q))
+  `GV_ASSERT(classify_write_room, write_push |-> write_ready)
+  `GV_ASSERT(classify_slot_room, slot_push |-> slot_fifo_ready)
+  `GV_ASSERT(classify_lanes_aligned,
+             (stage3_live_q && !clear_i) |-> (dx_valid && sum_valid && double_valid))
+  `GV_ASSERT(classify_no_zero_den, slot_push |-> ((kind == OP_DBL_BUCKET) ? !(&zero_chunks(
+                                   stage4_double_q)) : !same_x))
+  `GV_ASSERT_HANDSHAKE(classify_brd, brd_valid_o, brd_ready_i, brd_bucket_o, clk_i,
+                       rst_ni && !clear_i)
+
+endmodule
