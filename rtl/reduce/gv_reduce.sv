@@ -1,0 +1,412 @@
+// Bucket memory with SEC-DED, its port arbiter, and the window reduction.
+module gv_reduce
+  import gv_pkg::*;
+  import gv_reduce_pkg::*;
+#(
+    parameter int FIELD_BITS = 381,
+    parameter int WINDOW_BITS = 13,
+    parameter logic [FIELD_BITS-1:0] P_MOD = '1,
+    parameter logic [FIELD_BITS-1:0] MONT_ONE = '0,
+    parameter logic [FIELD_BITS-1:0] B_MONT = '0,
+    parameter logic [FIELD_BITS-1:0] B3_MONT = '0
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      flush_i,
+    input logic      pass_start_i,
+    input pass_cfg_t pass_cfg_i,
+
+    // SCHEDULER READS
+    input  logic                             brd_valid_i,
+    output logic                             brd_ready_o,
+    input  logic           [BUCKET_BITS-1:0] brd_bucket_i,
+    output logic                             brd_rsp_valid_o,
+    output bkt_rd_status_t                   brd_rsp_status_o,
+    output logic           [ FIELD_BITS-1:0] brd_rsp_x_o,
+    output logic           [ FIELD_BITS-1:0] brd_rsp_y_o,
+
+    // BUCKET WRITES
+    input  logic                         swr_valid_i,
+    output logic                         swr_ready_o,
+    input  bkt_wr_op_e                   swr_op_i,
+    input  logic       [BUCKET_BITS-1:0] swr_bucket_i,
+    input  logic       [ FIELD_BITS-1:0] swr_x_i,
+    input  logic       [ FIELD_BITS-1:0] swr_y_i,
+    input  logic                         pwr_valid_i,
+    output logic                         pwr_ready_o,
+    input  logic       [BUCKET_BITS-1:0] pwr_bucket_i,
+    input  logic       [ FIELD_BITS-1:0] pwr_x_i,
+    input  logic       [ FIELD_BITS-1:0] pwr_y_i,
+    output logic                         landed_valid_o,
+    output logic       [BUCKET_BITS-1:0] landed_bucket_o,
+
+    input logic accum_done_i,
+    input logic sched_fail_i,
+    input logic finv_fail_i,
+
+    // MULTIPLIER CLIENT
+    output logic                           mul_req_valid_o,
+    input  logic                           mul_req_ready_i,
+    output fmul_ctrl_t                     mul_req_ctrl_o,
+    output logic       [   FIELD_BITS-1:0] mul_req_a_o,
+    output logic       [   FIELD_BITS-1:0] mul_req_b_o,
+    output logic       [   FIELD_BITS-1:0] mul_req_c_o,
+    output logic       [   FIELD_BITS-1:0] mul_req_d_o,
+    input  logic                           mul_res_valid_i,
+    input  logic       [FMUL_TAG_BITS-1:0] mul_res_tag_i,
+    input  logic       [   FIELD_BITS-1:0] mul_res_data_i,
+
+    // SINGLE INVERSION
+    output logic                  sinv_req_valid_o,
+    input  logic                  sinv_req_ready_i,
+    output logic [FIELD_BITS-1:0] sinv_req_value_o,
+    input  logic                  sinv_rsp_valid_i,
+    input  logic [FIELD_BITS-1:0] sinv_rsp_value_i,
+    input  logic                  sinv_rsp_zero_i,
+
+    // SCRUBBING AND ECC EVENTS
+    input  logic        scrub_enable_i,
+    input  logic [31:0] scrub_interval_i,
+    output logic        ecc_corrected_o,
+    output logic        ecc_uncorrectable_o,
+
+    // WINDOW RESULT
+    output logic                         win_done_o,
+    output win_status_e                  win_status_o,
+    output logic        [FIELD_BITS-1:0] result_x_o,
+    output logic        [FIELD_BITS-1:0] result_y_o,
+    output logic                         result_inf_o,
+    output logic                         idle_o
+);
+
+  `include "gv_assert.svh"
+
+  localparam int FE = FIELD_BITS;
+  localparam int BUCKETS = num_buckets(WINDOW_BITS);
+  localparam int INDEX_BITS_W = WINDOW_BITS - 1;
+  localparam int SEGMENTS = (BUCKETS < 16) ? BUCKETS : 16;
+  localparam int BW = (2 * FE + ECC_DATA_BITS - 1) / ECC_DATA_BITS;  // 64-bit words per entry
+  localparam int ENTRY_BITS_W = BW * ECC_WORD_BITS;
+  localparam int DATA_PAD_BITS = BW * ECC_DATA_BITS;
+
+  // The scrubber is not built yet, so its controls are accepted and unused.
+  logic unused_scrub;
+  assign unused_scrub = scrub_enable_i ^ (^scrub_interval_i);
+
+  // The reduction takes only the pass flags, and B3_MONT has no use here yet.
+  logic unused_cfg;
+  assign unused_cfg = ^{pass_cfg_i.point_base, pass_cfg_i.scalar_base, pass_cfg_i.count,
+                        pass_cfg_i.window, pass_cfg_i.check_curve, B3_MONT};
+
+  typedef enum logic [1:0] {
+    ACC_READ,
+    ACC_SET,
+    ACC_CLEAR
+  } access_e;
+
+  typedef struct packed {
+    logic                    valid;
+    access_e                 kind;
+    logic                    to_engine;  // reduction read, else scheduler read
+    logic [THREAD_BITS-1:0]  thread;
+    logic [INDEX_BITS_W-1:0] bucket;
+  } access_t;
+
+  // PORT READY
+  // Write-backs first, then scheduler writes, scheduler reads, and last the
+  // reduction's reads. Scrub reads will go ahead of the reduction.
+  logic active_q;
+  logic fetch_valid, fetch_ready;
+  logic [BUCKET_BITS-1:0] fetch_bucket;
+  logic [THREAD_BITS-1:0] fetch_thread;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  assign pwr_ready_o = active_q && !flush_i;
+  assign swr_ready_o = active_q && !flush_i && !pwr_valid_i;
+  assign brd_ready_o = active_q && !flush_i && !pwr_valid_i && !swr_valid_i;
+  assign fetch_ready = active_q && !flush_i && !pwr_valid_i && !swr_valid_i && !brd_valid_i;
+
+  // GRANT
+  access_t grant;
+  logic [2*FE-1:0] grant_data;
+
+  always_comb begin
+    grant = '0;
+    grant_data = {pwr_y_i, pwr_x_i};
+    if (pwr_valid_i && pwr_ready_o) begin
+      grant.valid  = 1'b1;
+      grant.kind   = ACC_SET;
+      grant.bucket = INDEX_BITS_W'(pwr_bucket_i);
+    end else if (swr_valid_i && swr_ready_o) begin
+      grant.valid  = 1'b1;
+      grant.kind   = (swr_op_i == BW_CLEAR) ? ACC_CLEAR : ACC_SET;
+      grant.bucket = INDEX_BITS_W'(swr_bucket_i);
+      grant_data   = {swr_y_i, swr_x_i};
+    end else if (brd_valid_i && brd_ready_o) begin
+      grant.valid  = 1'b1;
+      grant.kind   = ACC_READ;
+      grant.bucket = INDEX_BITS_W'(brd_bucket_i);
+    end else if (fetch_valid && fetch_ready) begin
+      grant.valid = 1'b1;
+      grant.kind = ACC_READ;
+      grant.to_engine = 1'b1;
+      grant.thread = fetch_thread;
+      grant.bucket = INDEX_BITS_W'(fetch_bucket);
+    end
+  end
+
+  // STAGE A: ENCODE
+  access_t a_q, b_q, c_q, d_q, e_q;
+  logic [DATA_PAD_BITS-1:0] a_data_q;
+  logic [ENTRY_BITS_W-1:0] b_entry;
+  logic [BUCKETS-1:0] occupied_q;
+  logic b_occupied_q, c_occupied_q, d_occupied_q, e_occupied_q;
+
+  always_ff @(posedge clk_i) begin
+    a_data_q <= DATA_PAD_BITS'(grant_data);
+  end
+
+  for (genvar k = 0; k < BW; k++) begin : g_encode
+    gv_secded_enc u_enc (
+        .clk_i (clk_i),
+        .data_i(a_data_q[k*ECC_DATA_BITS+:ECC_DATA_BITS]),
+        .word_o(b_entry[k*ECC_WORD_BITS+:ECC_WORD_BITS])
+    );
+  end
+
+  // STAGE B: BUCKET RAM
+  logic ram_req;
+  logic [ENTRY_BITS_W-1:0] ram_rdata;
+
+  assign ram_req = b_q.valid && !flush_i &&
+      ((b_q.kind == ACC_SET) || (b_q.kind == ACC_READ && b_occupied_q));
+
+  gv_ram_1rw #(
+      .WIDTH(ENTRY_BITS_W),
+      .DEPTH(BUCKETS)
+  ) u_bucket_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (b_q.kind == ACC_SET),
+      .addr_i (b_q.bucket),
+      .wdata_i(b_entry),
+      .rdata_o(ram_rdata)
+  );
+
+  // OCCUPANCY
+  // Every pass starts with every bucket empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= '0;
+    end else if (pass_start_i || flush_i) begin
+      occupied_q <= '0;
+    end else if (b_q.valid && b_q.kind == ACC_SET) begin
+      occupied_q[b_q.bucket] <= 1'b1;
+    end else if (b_q.valid && b_q.kind == ACC_CLEAR) begin
+      occupied_q[b_q.bucket] <= 1'b0;
+    end
+  end
+
+  // ACCESS PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_q <= '0;
+      b_q <= '0;
+      c_q <= '0;
+      d_q <= '0;
+      e_q <= '0;
+    end else if (flush_i) begin
+      a_q <= '0;
+      b_q <= '0;
+      c_q <= '0;
+      d_q <= '0;
+      e_q <= '0;
+    end else begin
+      a_q <= grant;
+      b_q <= a_q;
+      c_q <= b_q;
+      d_q <= c_q;
+      e_q <= d_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_occupied_q <= occupied_q[a_q.bucket];
+    c_occupied_q <= b_occupied_q;
+    d_occupied_q <= c_occupied_q;
+    e_occupied_q <= d_occupied_q;
+  end
+
+  // LANDED WRITES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_valid_o  <= 1'b0;
+      landed_bucket_o <= '0;
+    end else begin
+      landed_valid_o  <= b_q.valid && !flush_i && (b_q.kind != ACC_READ);
+      landed_bucket_o <= BUCKET_BITS'(b_q.bucket);
+    end
+  end
+
+  // STAGES C AND D: DECODE
+  logic [DATA_PAD_BITS-1:0] e_data;
+  logic [BW-1:0] e_corrected, e_uncorrectable;
+
+  for (genvar k = 0; k < BW; k++) begin : g_decode
+    gv_secded_dec u_dec (
+        .clk_i          (clk_i),
+        .word_i         (ram_rdata[k*ECC_WORD_BITS+:ECC_WORD_BITS]),
+        .data_o         (e_data[k*ECC_DATA_BITS+:ECC_DATA_BITS]),
+        .corrected_o    (e_corrected[k]),
+        .uncorrectable_o(e_uncorrectable[k])
+    );
+  end
+
+  // STAGE E: RESPONSES
+  logic e_read, e_unc;
+
+  assign e_read = e_q.valid && (e_q.kind == ACC_READ);
+
+  logic unused_response;
+  assign unused_response = ^{e_q.bucket, fetch_bucket};
+
+  if (DATA_PAD_BITS > 2 * FE) begin : g_pad
+    logic unused_pad;
+    assign unused_pad = ^e_data[DATA_PAD_BITS-1:2*FE];
+  end
+  assign e_unc = e_occupied_q && (|e_uncorrectable);
+
+  assign brd_rsp_valid_o = e_read && !e_q.to_engine;
+  assign brd_rsp_status_o = '{occupied: e_occupied_q, uncorrectable: e_unc};
+  assign brd_rsp_x_o = e_data[FE-1:0];
+  assign brd_rsp_y_o = e_data[2*FE-1:FE];
+
+  assign ecc_corrected_o = e_read && e_occupied_q && (|e_corrected) && !(|e_uncorrectable);
+  assign ecc_uncorrectable_o = e_read && e_unc;
+
+  // PASS STATE
+  logic reducing_q, fail_q, engine_fail, engine_finish, engine_idle, engine_inf;
+  logic [FE-1:0] engine_x, engine_y;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reducing_q <= 1'b0;
+      fail_q <= 1'b0;
+    end else if (flush_i || pass_start_i) begin
+      reducing_q <= 1'b0;
+      fail_q <= 1'b0;
+    end else begin
+      if (accum_done_i) reducing_q <= 1'b1;
+      if (engine_finish) reducing_q <= 1'b0;
+      if (sched_fail_i || finv_fail_i || engine_fail || ecc_uncorrectable_o) fail_q <= 1'b1;
+    end
+  end
+
+  // REDUCTION ENGINE
+  gv_reduce_engine #(
+      .FIELD_BITS (FIELD_BITS),
+      .WINDOW_BITS(WINDOW_BITS),
+      .SEGMENTS   (SEGMENTS),
+      .P_MOD      (P_MOD),
+      .MONT_ONE   (MONT_ONE),
+      .B_MONT     (B_MONT)
+  ) u_engine (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .flush_i                  (flush_i),
+      .start_i                  (accum_done_i && !flush_i),
+      .total_init_i             (pass_cfg_i.total_init),
+      .convert_i                (pass_cfg_i.convert),
+      .retry_i                  (pass_cfg_i.retry),
+      .fetch_valid_o            (fetch_valid),
+      .fetch_ready_i            (fetch_ready),
+      .fetch_bucket_o           (fetch_bucket),
+      .fetch_thread_o           (fetch_thread),
+      .fetch_rsp_valid_i        (e_read && e_q.to_engine),
+      .fetch_rsp_thread_i       (e_q.thread),
+      .fetch_rsp_occupied_i     (e_occupied_q),
+      .fetch_rsp_uncorrectable_i(e_unc),
+      .fetch_rsp_x_i            (e_data[FE-1:0]),
+      .fetch_rsp_y_i            (e_data[2*FE-1:FE]),
+      .mul_req_valid_o          (mul_req_valid_o),
+      .mul_req_ready_i          (mul_req_ready_i),
+      .mul_req_ctrl_o           (mul_req_ctrl_o),
+      .mul_req_a_o              (mul_req_a_o),
+      .mul_req_b_o              (mul_req_b_o),
+      .mul_req_c_o              (mul_req_c_o),
+      .mul_req_d_o              (mul_req_d_o),
+      .mul_res_valid_i          (mul_res_valid_i),
+      .mul_res_tag_i            (mul_res_tag_i),
+      .mul_res_data_i           (mul_res_data_i),
+      .sinv_req_valid_o         (sinv_req_valid_o),
+      .sinv_req_ready_i         (sinv_req_ready_i),
+      .sinv_req_value_o         (sinv_req_value_o),
+      .sinv_rsp_valid_i         (sinv_rsp_valid_i),
+      .sinv_rsp_value_i         (sinv_rsp_value_i),
+      .sinv_rsp_zero_i          (sinv_rsp_zero_i),
+      .fail_o                   (engine_fail),
+      .finish_o                 (engine_finish),
+      .result_x_o               (engine_x),
+      .result_y_o               (engine_y),
+      .result_inf_o             (engine_inf),
+      .idle_o                   (engine_idle)
+  );
+
+  // WINDOW RESULT
+  // A failed retry is a permanent fault.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_done_o   <= 1'b0;
+      win_status_o <= WIN_OK;
+      result_inf_o <= 1'b0;
+    end else begin
+      win_done_o <= engine_finish && !flush_i;
+      if (engine_finish) begin
+        if (!fail_q && !engine_fail) win_status_o <= WIN_OK;
+        else win_status_o <= pass_cfg_i.retry ? WIN_PERM : WIN_FAILED;
+        result_inf_o <= engine_inf;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (engine_finish) begin
+      result_x_o <= engine_x;
+      result_y_o <= engine_y;
+    end
+  end
+
+  assign idle_o = engine_idle && !reducing_q && !a_q.valid && !b_q.valid && !c_q.valid &&
+      !d_q.valid && !e_q.valid;
+
+  // ASSERTIONS
+  `GV_ASSERT_HANDSHAKE(reduce_pwr, pwr_valid_i, pwr_ready_o, {pwr_bucket_i, pwr_x_i, pwr_y_i})
+  `GV_ASSERT_HANDSHAKE(reduce_swr, swr_valid_i, swr_ready_o, {swr_op_i, swr_bucket_i, swr_x_i,
+                                                              swr_y_i})
+  `GV_ASSERT_HANDSHAKE(reduce_brd, brd_valid_i, brd_ready_o, brd_bucket_i)
+  `GV_ASSERT(reduce_pwr_lands, (pwr_valid_i && pwr_ready_o && !flush_i) |-> ##3 (flush_i || $past
+                               (flush_i) || $past(flush_i, 2)
+                               || (landed_valid_o && landed_bucket_o == $past(pwr_bucket_i, 3))))
+  `GV_ASSERT(reduce_swr_lands, (swr_valid_i && swr_ready_o && !flush_i) |-> ##3 (flush_i || $past
+                               (flush_i) || $past(flush_i, 2)
+                               || (landed_valid_o && landed_bucket_o == $past(swr_bucket_i, 3))))
+  `GV_ASSERT(reduce_landed_is_write, landed_valid_o |-> ($past(pwr_valid_i && pwr_ready_o, 3)
+                                     || $past(swr_valid_i && swr_ready_o, 3)))
+  `GV_ASSERT(reduce_pwr_range, pwr_valid_i |-> int'(pwr_bucket_i) < BUCKETS)
+  `GV_ASSERT(reduce_swr_range, swr_valid_i |-> int'(swr_bucket_i) < BUCKETS)
+  `GV_ASSERT(reduce_brd_range, brd_valid_i |-> int'(brd_bucket_i) < BUCKETS)
+  `GV_ASSERT(reduce_read_after_accum, fetch_valid |-> reducing_q)
+  `GV_ASSERT(reduce_no_accum_traffic, reducing_q |-> !(pwr_valid_i || swr_valid_i || brd_valid_i))
+  `GV_ASSERT(reduce_pwr_reduced, pwr_valid_i |-> (pwr_x_i < P_MOD && pwr_y_i < P_MOD))
+  `GV_ASSERT(reduce_swr_reduced,
+             (swr_valid_i && swr_op_i == BW_SET) |-> (swr_x_i < P_MOD && swr_y_i < P_MOD))
+  `GV_ASSERT(
+      reduce_result_reduced,
+      (win_done_o && pass_cfg_i.convert && !result_inf_o) |-> (result_x_o < P_MOD && result_y_o < P_MOD))
+  `GV_ASSERT_KNOWN(reduce_rsp_known, {brd_rsp_valid_o, landed_valid_o, win_done_o})
+
+endmodule

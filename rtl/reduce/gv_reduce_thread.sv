@@ -1,0 +1,550 @@
+// One context of the reduction engine: a point-operation sequencer and its micro-op stream.
+module gv_reduce_thread
+  import gv_pkg::*;
+  import gv_reduce_pkg::*;
+#(
+    parameter int KIND = 0,  // 0 segment chain, 1 join and total, 2 sum of segment totals
+    parameter int THREAD_ID = 0,
+    parameter int SEGMENTS = 16,
+    parameter int SEGMENT_BUCKETS = 256,
+    parameter int WINDOW_BITS = 13,
+    parameter int CONTEXTS = SEGMENTS + 2,
+    localparam int REGS = CONTEXTS * 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic start_i,
+    input logic total_init_i,
+    input logic convert_i,
+    input logic retry_i,
+
+    // ISSUE
+    output logic                 issue_req_o,
+    output issue_op_t            issue_op_o,
+    input  logic                 issue_grant_i,
+    input  logic      [REGS-1:0] pending_i,
+
+    // RESULT ACCOUNTING
+    input logic                     pipe_busy_i,
+    input logic                     sent_i,
+    input logic                     wb_valid_i,
+    input logic   [THREAD_BITS-1:0] wb_thread_i,
+    input zflag_e                   wb_zflag_i,
+    input logic                     wb_zero_i,
+
+    // SINGLE INVERSION
+    input logic inv_wait_i,
+    input logic inv_zero_i,
+
+    // BUCKET FETCH
+    output logic                   fetch_valid_o,
+    input  logic                   fetch_ready_i,
+    output logic [BUCKET_BITS-1:0] fetch_bucket_o,
+    input  logic                   fetch_rsp_valid_i,
+    input  logic                   fetch_rsp_occupied_i,
+    input  logic                   fetch_rsp_uncorrectable_i,
+
+    // IDENTITY FLAGS
+    input  logic       [CONTEXTS*2-1:0] inf_i,
+    output logic                        inf_we_o,
+    output point_ref_t                  inf_ref_o,
+    output logic                        inf_value_o,
+
+    input  logic segments_done_i,
+    input  logic sum_done_i,
+    output logic done_o,
+    output logic idle_o,
+    output logic fail_o,
+    output logic finish_o,
+    output logic result_inf_o
+);
+
+  `include "gv_assert.svh"
+
+  localparam int KIND_SEGMENT = 0;
+  localparam int KIND_JOIN = 1;
+  localparam int KIND_SUM = 2;
+  localparam int SUM_ID = SEGMENTS + 1;
+  localparam int SCALE_STEPS = $clog2(SEGMENT_BUCKETS);
+  localparam int SEQ_COUNT_BITS = 16;
+  localparam int INFLIGHT_BITS = 7;
+
+  localparam point_ref_t OWN_G0 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b0};
+  localparam point_ref_t OWN_G1 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b1};
+  localparam point_ref_t TOTAL = '{thread: THREAD_BITS'(SUM_ID), group: 1'b0};
+  localparam point_ref_t CHECKPOINT = '{thread: THREAD_BITS'(SUM_ID), group: 1'b1};
+  localparam point_ref_t SEG0_G1 = '{thread: '0, group: 1'b1};
+  // Segment chains start a few cycles apart. Started together they stay in
+  // step under round-robin issue and leave the multiplier idle while every
+  // chain waits on the same latency.
+  localparam logic [SEQ_COUNT_BITS-1:0] STAGGER_DELAY = SEQ_COUNT_BITS'(THREAD_ID * 29);
+  localparam logic [SEQ_COUNT_BITS-1:0] SEG_BOTTOM = SEQ_COUNT_BITS'(THREAD_ID * SEGMENT_BUCKETS);
+  localparam logic [SEQ_COUNT_BITS-1:0] SEG_TOP = SEQ_COUNT_BITS'(THREAD_ID * SEGMENT_BUCKETS + SEGMENT_BUCKETS - 1);
+
+  typedef enum logic [4:0] {
+    SQ_IDLE,
+    SQ_CALL,
+    SQ_RUN,
+    SQ_STAGGER,
+    SQ_FETCH,
+    SQ_WAIT_BUCKET,
+    SQ_ACCUMULATE,
+    SQ_NEXT_BUCKET,
+    SQ_WAIT_SEGMENTS,
+    SQ_RUNNING_SUM,
+    SQ_WEIGHTED_SUM,
+    SQ_NEXT_SEGMENT,
+    SQ_SCALE,
+    SQ_WAIT_SUM,
+    SQ_CHECKPOINT,
+    SQ_CHECKPOINT_COPY,
+    SQ_HORNER,
+    SQ_HORNER_DOUBLE,
+    SQ_HORNER_ADD,
+    SQ_CONVERT,
+    SQ_DRAIN,
+    SQ_SUM_ADD,
+    SQ_SUM_NEXT,
+    SQ_DONE
+  } seq_state_e;
+
+  // STATE
+  seq_state_e state_q, state_d, return_q, return_d;
+  point_op_e call_op_q, call_op_d, run_op_q, run_op_d;
+  point_ref_t dst_q, dst_d, src_q, src_d;
+  logic [SEQ_COUNT_BITS-1:0] count_q, count_d;
+  logic running_q, running_d;
+  upc_t pc_q, pc_d;
+  logic z0_q, z1_q;
+  logic [INFLIGHT_BITS-1:0] inflight_q;
+  logic result_inf_q, result_inf_d;
+
+  uop_t uop;
+  logic ctl_go, ctl_true;
+  action_e ctl_action;
+  logic op_end;
+  point_status_e op_status;
+  assign uop = reduce_uop(pc_q);
+
+  // OPERAND RESOLUTION
+  function automatic logic operand_is_reg(input operand_e code);
+    return code <= OPD_T7;
+  endfunction
+
+  function automatic logic [ADDR_BITS-1:0] operand_addr(input operand_e code, input point_ref_t dst,
+                                                        input point_ref_t src);
+    logic [2:0] low;
+    low = code[2:0];
+    if (code <= OPD_D3) return {dst.thread, 1'b0, dst.group, low[1:0]};
+    if (code <= OPD_S3) return {src.thread, 1'b0, src.group, low[1:0]};
+    return {THREAD_BITS'(THREAD_ID), 1'b1, low};
+  endfunction
+
+  function automatic int flat_index(input logic [ADDR_BITS-1:0] addr);
+    return int'(addr[ADDR_BITS-1:REG_BITS]) * 16 + int'(addr[REG_BITS-1:0]);
+  endfunction
+
+  logic [OPERANDS-1:0] operand_busy;
+  logic dst_busy;
+  operand_e operand_code[OPERANDS];
+
+  assign operand_code[0] = uop.a;
+  assign operand_code[1] = uop.b;
+  assign operand_code[2] = uop.c;
+  assign operand_code[3] = uop.d;
+
+  always_comb begin
+    issue_op_o = '0;
+    issue_op_o.kind = uop.kind;
+    issue_op_o.pre = uop.pre;
+    issue_op_o.square = uop.square;
+    issue_op_o.post = uop.post;
+    issue_op_o.sub = uop.sub;
+    issue_op_o.zflag = uop.zflag;
+    issue_op_o.cap = uop.cap;
+    for (int i = 0; i < OPERANDS; i++) begin
+      issue_op_o.is_reg[i] = operand_is_reg(operand_code[i]);
+      issue_op_o.addr[i] = operand_addr(operand_code[i], dst_q, src_q);
+      issue_op_o.code[i] = operand_code[i];
+      operand_busy[i] = issue_op_o.is_reg[i] && pending_i[flat_index(issue_op_o.addr[i])];
+    end
+    issue_op_o.dst_write = (uop.kind == UOP_MUL || uop.kind == UOP_ADD) && operand_is_reg(uop.dst);
+    issue_op_o.dst_addr = operand_addr(uop.dst, dst_q, src_q);
+    dst_busy = issue_op_o.dst_write && pending_i[flat_index(issue_op_o.dst_addr)];
+  end
+
+  assign issue_req_o = running_q && !flush_i && (uop.kind != UOP_CTL) && !(|operand_busy) &&
+      !dst_busy && !(uop.kind == UOP_SINV && inv_wait_i);
+
+  // CONTROL MICRO-OPS
+  always_comb begin
+    ctl_go = running_q && !flush_i && (uop.kind == UOP_CTL) &&
+        (!uop.wait_all || (inflight_q == '0 && !pipe_busy_i)) && (!uop.wait_inv || !inv_wait_i);
+    case (uop.cond)
+      COND_Z0: ctl_true = z0_q;
+      COND_Z1: ctl_true = z1_q;
+      COND_Z0_AND_Z1: ctl_true = z0_q && z1_q;
+      COND_INV_ZERO: ctl_true = inv_zero_i;
+      default: ctl_true = 1'b1;
+    endcase
+    ctl_action = ctl_true ? uop.act_true : uop.act_false;
+    op_end = ctl_go && (ctl_action inside {ACT_END_OK, ACT_END_IDENT, ACT_END_FAIL});
+    case (ctl_action)
+      ACT_END_IDENT: op_status = PS_IDENT;
+      ACT_END_FAIL: op_status = PS_FAIL;
+      default: op_status = PS_OK;
+    endcase
+  end
+
+  // IN-FLIGHT RESULTS AND ZERO FLAGS
+  // Counted from the hand-off to the multiplier or the add lane and never
+  // cleared by a flush, because those results still return.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      case ({
+        sent_i, wb_valid_i && (wb_thread_i == THREAD_BITS'(THREAD_ID))
+      })
+        2'b10:   inflight_q <= inflight_q + 1'b1;
+        2'b01:   inflight_q <= inflight_q - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      z0_q <= 1'b0;
+      z1_q <= 1'b0;
+    end else if (wb_valid_i && (wb_thread_i == THREAD_BITS'(THREAD_ID))) begin
+      if (wb_zflag_i == ZF_Z0) z0_q <= wb_zero_i;
+      if (wb_zflag_i == ZF_Z1) z1_q <= wb_zero_i;
+    end
+  end
+
+  // SEQUENCER
+  logic inf_dst, inf_src;
+
+  assign inf_dst = inf_i[int'(dst_q.thread)*2+int'(dst_q.group)];
+  assign inf_src = inf_i[int'(src_q.thread)*2+int'(src_q.group)];
+
+  always_comb begin
+    state_d = state_q;
+    return_d = return_q;
+    call_op_d = call_op_q;
+    run_op_d = run_op_q;
+    dst_d = dst_q;
+    src_d = src_q;
+    count_d = count_q;
+    running_d = running_q;
+    pc_d = pc_q;
+    result_inf_d = result_inf_q;
+    inf_we_o = 1'b0;
+    inf_ref_o = dst_q;
+    inf_value_o = 1'b0;
+    fail_o = 1'b0;
+    finish_o = 1'b0;
+
+    // micro-op stream
+    if (issue_grant_i) pc_d = pc_q + 1'b1;
+    if (ctl_go) begin
+      case (ctl_action)
+        ACT_NEXT: pc_d = pc_q + 1'b1;
+        ACT_JUMP: pc_d = uop.target;
+        default:  running_d = 1'b0;
+      endcase
+    end
+
+    case (state_q)
+      SQ_IDLE, SQ_DONE: begin
+        if (start_i) begin
+          case (KIND)
+            KIND_SEGMENT: begin
+              count_d = STAGGER_DELAY;
+              state_d = SQ_STAGGER;
+            end
+            default: state_d = SQ_WAIT_SEGMENTS;
+          endcase
+        end
+      end
+
+      // point operation with its identity cases
+      SQ_CALL: begin
+        state_d  = SQ_RUN;
+        run_op_d = call_op_q;
+        case (call_op_q)
+          PT_ADD: begin
+            if (inf_src) state_d = return_q;
+            else if (inf_dst) run_op_d = PT_MOV;
+          end
+          PT_DBL:  if (inf_dst) state_d = return_q;
+          PT_MADD: if (inf_dst) run_op_d = PT_MOVB;
+          PT_CONV: begin
+            if (inf_dst) begin
+              result_inf_d = 1'b1;
+              state_d = return_q;
+            end
+          end
+          default: ;
+        endcase
+        if (state_d == SQ_RUN) begin
+          running_d = 1'b1;
+          pc_d = point_entry(run_op_d);
+        end
+      end
+
+      SQ_RUN: begin
+        if (op_end) begin
+          state_d = return_q;
+          if (run_op_q == PT_CONV) begin
+            result_inf_d = (op_status == PS_IDENT);
+          end else if (op_status != PS_FAIL) begin
+            inf_we_o = 1'b1;
+            inf_value_o = (op_status == PS_IDENT);
+          end
+          fail_o = (op_status == PS_FAIL);
+        end
+      end
+
+      // SEGMENT CHAIN
+      SQ_STAGGER: begin
+        if (count_q == '0) begin
+          count_d = SEG_TOP;
+          state_d = SQ_FETCH;
+        end else begin
+          count_d = count_q - 1'b1;
+        end
+      end
+
+      SQ_FETCH: if (fetch_ready_i) state_d = SQ_WAIT_BUCKET;
+
+      SQ_WAIT_BUCKET: begin
+        if (fetch_rsp_valid_i) begin
+          fail_o = fetch_rsp_uncorrectable_i;
+          if (fetch_rsp_occupied_i && !fetch_rsp_uncorrectable_i) begin
+            call_op_d = PT_MADD;
+            dst_d = OWN_G0;
+            return_d = SQ_ACCUMULATE;
+            state_d = SQ_CALL;
+          end else begin
+            state_d = SQ_ACCUMULATE;
+          end
+        end
+      end
+
+      SQ_ACCUMULATE: begin
+        call_op_d = PT_ADD;
+        dst_d = OWN_G1;
+        src_d = OWN_G0;
+        return_d = SQ_NEXT_BUCKET;
+        state_d = SQ_CALL;
+      end
+
+      SQ_NEXT_BUCKET: begin
+        if (count_q == SEG_BOTTOM) begin
+          state_d = SQ_DONE;
+        end else begin
+          count_d = count_q - 1'b1;
+          state_d = SQ_FETCH;
+        end
+      end
+
+      // JOIN: U += R_s and V += U from the top segment down
+      SQ_WAIT_SEGMENTS: begin
+        if (segments_done_i) begin
+          count_d = SEQ_COUNT_BITS'(SEGMENTS - 1);
+          state_d = (KIND == KIND_JOIN) ? SQ_RUNNING_SUM : SQ_SUM_NEXT;
+          if (KIND == KIND_SUM) count_d = '0;
+        end
+      end
+
+      SQ_RUNNING_SUM: begin
+        call_op_d = PT_ADD;
+        dst_d = OWN_G0;
+        src_d = '{thread: THREAD_BITS'(count_q), group: 1'b0};
+        return_d = SQ_WEIGHTED_SUM;
+        state_d = SQ_CALL;
+      end
+
+      SQ_WEIGHTED_SUM: begin
+        call_op_d = PT_ADD;
+        dst_d = OWN_G1;
+        src_d = OWN_G0;
+        return_d = SQ_NEXT_SEGMENT;
+        state_d = SQ_CALL;
+      end
+
+      SQ_NEXT_SEGMENT: begin
+        if (count_q == SEQ_COUNT_BITS'(1)) begin
+          count_d = '0;
+          state_d = SQ_SCALE;
+        end else begin
+          count_d = count_q - 1'b1;
+          state_d = SQ_RUNNING_SUM;
+        end
+      end
+
+      SQ_SCALE: begin
+        if (count_q == SEQ_COUNT_BITS'(SCALE_STEPS)) begin
+          state_d = SQ_WAIT_SUM;
+        end else begin
+          count_d = count_q + 1'b1;
+          call_op_d = PT_DBL;
+          dst_d = OWN_G1;
+          return_d = SQ_SCALE;
+          state_d = SQ_CALL;
+        end
+      end
+
+      SQ_WAIT_SUM: begin
+        if (sum_done_i) begin
+          call_op_d = PT_ADD;
+          dst_d = OWN_G1;
+          src_d = SEG0_G1;
+          return_d = SQ_CHECKPOINT;
+          state_d = SQ_CALL;
+        end
+      end
+
+      // CHECKPOINT AND HORNER STEP
+      // A copy is an addition into a destination marked as the identity.
+      SQ_CHECKPOINT: begin
+        inf_we_o = 1'b1;
+        inf_value_o = 1'b1;
+        inf_ref_o = retry_i ? TOTAL : CHECKPOINT;
+        dst_d = retry_i ? TOTAL : CHECKPOINT;
+        src_d = retry_i ? CHECKPOINT : TOTAL;
+        state_d = SQ_CHECKPOINT_COPY;
+      end
+
+      SQ_CHECKPOINT_COPY: begin
+        call_op_d = PT_ADD;
+        return_d  = SQ_HORNER;
+        state_d   = SQ_CALL;
+      end
+
+      SQ_HORNER: begin
+        count_d = '0;
+        dst_d   = TOTAL;
+        if (total_init_i) begin
+          inf_we_o = 1'b1;
+          inf_value_o = 1'b1;
+          inf_ref_o = TOTAL;
+          state_d = SQ_HORNER_ADD;
+        end else begin
+          state_d = SQ_HORNER_DOUBLE;
+        end
+      end
+
+      SQ_HORNER_DOUBLE: begin
+        if (count_q == SEQ_COUNT_BITS'(WINDOW_BITS)) begin
+          state_d = SQ_HORNER_ADD;
+        end else begin
+          count_d = count_q + 1'b1;
+          call_op_d = PT_DBL;
+          dst_d = TOTAL;
+          return_d = SQ_HORNER_DOUBLE;
+          state_d = SQ_CALL;
+        end
+      end
+
+      SQ_HORNER_ADD: begin
+        call_op_d = PT_ADD;
+        dst_d = TOTAL;
+        src_d = OWN_G1;
+        return_d = SQ_CONVERT;
+        state_d = SQ_CALL;
+      end
+
+      SQ_CONVERT: begin
+        result_inf_d = 1'b0;
+        if (convert_i) begin
+          call_op_d = PT_CONV;
+          dst_d = TOTAL;
+          return_d = SQ_DRAIN;
+          state_d = SQ_CALL;
+        end else begin
+          state_d = SQ_DRAIN;
+        end
+      end
+
+      SQ_DRAIN: begin
+        if (inflight_q == '0 && !pipe_busy_i) begin
+          finish_o = 1'b1;
+          state_d  = SQ_IDLE;
+        end
+      end
+
+      // SUM OF SEGMENT TOTALS INTO SEGMENT 0
+      SQ_SUM_NEXT: begin
+        if (count_q == SEQ_COUNT_BITS'(SEGMENTS - 1)) begin
+          state_d = SQ_DONE;
+        end else begin
+          count_d = count_q + 1'b1;
+          state_d = SQ_SUM_ADD;
+        end
+      end
+
+      SQ_SUM_ADD: begin
+        call_op_d = PT_ADD;
+        dst_d = SEG0_G1;
+        src_d = '{thread: THREAD_BITS'(count_q), group: 1'b1};
+        return_d = SQ_SUM_NEXT;
+        state_d = SQ_CALL;
+      end
+
+      default: state_d = SQ_IDLE;
+    endcase
+
+    if (flush_i) begin
+      state_d = SQ_IDLE;
+      running_d = 1'b0;
+      inf_we_o = 1'b0;
+      fail_o = 1'b0;
+      finish_o = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SQ_IDLE;
+      return_q <= SQ_IDLE;
+      call_op_q <= PT_ADD;
+      run_op_q <= PT_ADD;
+      dst_q <= '0;
+      src_q <= '0;
+      count_q <= '0;
+      running_q <= 1'b0;
+      pc_q <= '0;
+      result_inf_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      return_q <= return_d;
+      call_op_q <= call_op_d;
+      run_op_q <= run_op_d;
+      dst_q <= dst_d;
+      src_q <= src_d;
+      count_q <= count_d;
+      running_q <= running_d;
+      pc_q <= pc_d;
+      result_inf_q <= result_inf_d;
+    end
+  end
+
+  assign fetch_valid_o = (state_q == SQ_FETCH) && !flush_i;
+  assign fetch_bucket_o = BUCKET_BITS'(count_q);
+  assign done_o = (state_q == SQ_DONE);
+  assign idle_o = (state_q == SQ_IDLE || state_q == SQ_DONE) && !running_q && (inflight_q == '0) &&
+      !pipe_busy_i;
+  assign result_inf_o = result_inf_q;
+
+  `GV_ASSERT(thread_grant_requested, issue_grant_i |-> issue_req_o)
+  `GV_ASSERT(thread_inflight_bound, inflight_q != '1)
+  if (KIND != KIND_SEGMENT) begin : g_no_fetch
+    `GV_ASSERT(thread_fetch_only_segments, !fetch_valid_o)
+  end
+  `GV_ASSERT_HANDSHAKE(thread_fetch, fetch_valid_o, fetch_ready_i, fetch_bucket_o)
+
+endmodule
