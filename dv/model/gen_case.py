@@ -1,0 +1,353 @@
+#!/usr/bin/env python3
+"""Expands a test case (dv/tests/cases/NAME.json) into OUTDIR/case.txt for tb_gv_msm.
+
+case.txt is read by the testbench one line at a time. Every line starts with a
+keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
+64 hex digits with byte 0 of the beat in the lowest bits.
+
+  cfg FE CB PB C NW NB BATCH            build, checked against the compiled top (decimal)
+  watchdog CYCLES                       cycle limit of the whole run (decimal)
+  mem LATENCY BP_PERCENT REORDER SEED   memory model behaviour (decimal)
+  memerr LO HI RESP                     beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR)
+  beat ADDR DATA                        memory image, loaded when the line is read
+  phase LOG2 DRING CRING RESET ABORT    ring of the next run; RESET and ABORT are cycles after
+                                        the run's first tail write (decimal, 0 for none)
+  job SEQ READS STATUS CHECK D0 D1      descriptor of job SEQ as two beats; READS is 0 when the
+                                        job must read no array; CHECK is 0 when its record is not
+                                        checked (a job cut off by reset)
+  record SEQ MASK0 R0 R1 R2 R3          expected completion record; MASK0 masks its first word
+  pass SEQ WINDOW ADDS NOCC             expected buckets when a pass of job SEQ ends
+                                        (decimal), followed by NOCC bucket lines
+  b BUCKET X Y                          an occupied bucket, x and y in Montgomery form
+  run                                   post the phase's jobs and check them as they complete
+  end                                   final checks
+"""
+
+import argparse
+import json
+import pathlib
+import random
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import msm_model as mm  # noqa: E402
+
+DRING_BASE = 0x1_0000_0000
+CRING_BASE = 0x1_0001_0000
+POINT_REGION = 0x2_0000_0000
+SCALAR_REGION = 0x3_0000_0000
+JOB_STRIDE = 0x0100_0000
+PLAIN_CHECK_LIMIT = 64
+RESP_CODES = {"SLVERR": 2, "DECERR": 3}
+STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTED": 4, "PERM_FAULT": 5}
+
+
+def value_of(expr, eng):
+    if isinstance(expr, int):
+        return expr
+    names = {"r": eng.r, "p": eng.p, "c": eng.c, "NW": eng.nw, "NB": eng.nb, "SB": eng.sb}
+    return int(eval(expr, {"__builtins__": {}}, names))  # case files are project inputs
+
+
+def make_scalars(spec, count, eng, rng):
+    mode = spec if isinstance(spec, str) else "random"
+    if isinstance(spec, list):
+        vals = [value_of(v, eng) for v in spec]
+        return (vals + [rng.randrange(eng.r) for _ in range(count)])[:count]
+    if mode == "random":
+        return [rng.randrange(eng.r) for _ in range(count)]
+    if mode == "zero":
+        return [0] * count
+    if mode == "one":
+        return [1] * count
+    if mode == "r-1":
+        return [eng.r - 1] * count
+    if mode == "same":
+        k = rng.randrange(eng.r)
+        return [k] * count
+    if mode == "small":
+        return [rng.randrange(1, 1 << (eng.c - 1)) for _ in range(count)]
+    if mode == "equal_pairs":
+        out = []
+        while len(out) < count:
+            k = rng.randrange(eng.r)
+            out += [k, k]
+        return out[:count]
+    if mode == "carry_top":
+        out = []
+        while len(out) < count:
+            k = rng.randrange(eng.r)
+            top = (k >> (eng.c * (eng.nw - 1))) & ((1 << eng.c) - 1)
+            if eng.digits(k)[-1] != top:
+                out.append(k)
+        return out
+    raise ValueError(f"scalar mode {mode}")
+
+
+def make_points(spec, count, eng, rng):
+    mode = spec if isinstance(spec, str) else "random"
+    if mode == "random":
+        return eng.random_points(count, rng)
+    if mode == "infinity":
+        return [None] * count
+    if mode == "same":
+        return [eng.random_point(rng) if eng.name != "BLS12_381" else eng.random_points(1, rng)[0]] * count
+    if mode == "neg_pairs":
+        base = eng.random_points((count + 1) // 2, rng)
+        out = []
+        for point in base:
+            out += [point, eng.neg(point)]
+        return out[:count]
+    raise ValueError(f"point mode {mode}")
+
+
+def apply_point_at(points, overrides, eng):
+    for key, what in overrides.items():
+        i = int(key)
+        if what == "inf":
+            points[i] = None
+        elif what.startswith("same:"):
+            points[i] = points[int(what[5:])]
+        elif what.startswith("neg:"):
+            points[i] = eng.neg(points[int(what[4:])])
+        else:
+            raise ValueError(f"point override {what}")
+
+
+def raw_of(point, k, eng):
+    if point is None:
+        return 1 << (eng.cb - 2), 0, 0, k
+    return eng.to_mont(point[0]), eng.to_mont(point[1]), 0, k
+
+
+def corrupt_raw(kind, raw, eng):
+    """Raw containers, padding bit and scalar of one element after a corruption."""
+    cb = eng.cb
+    xc, yc, pad, k = raw
+    if kind == "x_range":
+        xc = eng.p + (xc % 7)
+    elif kind == "y_range":
+        yc = eng.p + (yc % 7)
+    elif kind == "enc_c":
+        xc |= 1 << (cb - 1)
+    elif kind == "enc_s":
+        xc |= 1 << (cb - 3)
+    elif kind == "enc_yflag":
+        yc |= 1 << (cb - 1)
+    elif kind == "enc_inf":
+        xc |= 1 << (cb - 2)
+    elif kind == "enc_pad":
+        pad = 1
+    elif kind == "off_curve":
+        yc = eng.to_mont((eng.from_mont(yc) + 1) % eng.p)
+    elif kind == "scalar_range":
+        k = eng.r + (k % 5)
+    elif kind == "scalar_max":
+        k = (1 << 256) - 1
+    else:
+        raise ValueError(f"corruption {kind}")
+    return xc, yc, pad, k
+
+
+def beats_of(data):
+    return [int.from_bytes(data[i:i + 32], "little") for i in range(0, len(data), 32)]
+
+
+class CaseWriter:
+    def __init__(self, case):
+        build = case["build"]
+        self.case = case
+        self.eng = mm.Engine(build["curve"], build.get("window_bits", 13), build.get("batch_max", 256))
+        self.rng = random.Random(case.get("seed", 1))
+        self.lines = []
+        self.seq = 0
+        self.error_ranges = []
+        self.ring_log2 = case.get("ring_log2", 4)
+
+    def emit(self, *words):
+        self.lines.append(" ".join(str(w) for w in words))
+
+    def emit_beats(self, base, data):
+        for i, beat in enumerate(beats_of(data)):
+            self.emit("beat", f"{base + 32 * i:x}", f"{beat:064x}")
+
+    def bus_error(self, lo, size):
+        return any(elo < lo + size and lo < ehi for elo, ehi, _ in self.error_ranges)
+
+    def resolve_errors(self, jobs_by_phase):
+        for err in self.case.get("memory", {}).get("errors", []):
+            region = err["region"]
+            if region == "desc":
+                lo, size = DRING_BASE + 64 * err["slot"], 64
+            elif region == "record":
+                lo, size = CRING_BASE + 128 * err["slot"], 128
+            elif region == "scalar":
+                lo, size = SCALAR_REGION + JOB_STRIDE * err["job"] + 32 * err["element"], 32
+            elif region == "point":
+                lo, size = POINT_REGION + JOB_STRIDE * err["job"] + self.eng.pb * 32 * err["element"], self.eng.pb * 32
+            else:
+                raise ValueError(region)
+            self.error_ranges.append((lo, lo + size, RESP_CODES[err.get("resp", "SLVERR")]))
+
+    def write(self):
+        eng, case = self.eng, self.case
+        self.emit("cfg", eng.fe, eng.cb, eng.pb, eng.c, eng.nw, eng.nb, eng.batch_max)
+        self.emit("watchdog", case.get("watchdog_cycles", 2_000_000))
+        mem = case.get("memory", {})
+        self.emit("mem", mem.get("latency", 200), mem.get("backpressure", 25), int(mem.get("reorder", True)),
+                  case.get("seed", 1))
+        phases = case.get("phases") or [{"jobs": case["jobs"]}]
+        self.resolve_errors(phases)
+        for lo, hi, resp in self.error_ranges:
+            self.emit("memerr", f"{lo:x}", f"{hi:x}", resp)
+        for phase in phases:
+            self.write_phase(phase)
+        self.emit("end")
+
+    def write_phase(self, phase):
+        log2 = phase.get("ring_log2", self.ring_log2)
+        reset_after = phase.get("reset_after", 0)
+        abort_after = phase.get("abort_after", 0)
+        self.emit("phase", log2, f"{DRING_BASE:x}", f"{CRING_BASE:x}", reset_after, abort_after)
+        for index, job in enumerate(phase["jobs"]):
+            slot = index % (1 << log2)
+            aborted = abort_after and index == 0
+            self.write_job(job, slot, check=not reset_after, aborted=aborted)
+        self.emit("run")
+
+    def write_job(self, job, slot, check, aborted):
+        eng, rng = self.eng, self.rng
+        seq = self.seq
+        self.seq += 1
+        count = job.get("count", 0)
+        first = job.get("first_window", 0)
+        wcount = job.get("window_count", 0)
+        tag = job.get("tag", rng.getrandbits(64) | 1)
+        point_base = POINT_REGION + JOB_STRIDE * seq
+        scalar_base = SCALAR_REGION + JOB_STRIDE * seq
+
+        # ELEMENTS
+        scalars = make_scalars(job.get("scalars", "random"), count, eng, rng)
+        for key, expr in job.get("scalar_at", {}).items():
+            if isinstance(expr, str) and expr.startswith("same:"):
+                scalars[int(key)] = scalars[int(expr[5:])]
+            else:
+                scalars[int(key)] = value_of(expr, eng)
+        points = make_points(job.get("points", "random"), count, eng, rng)
+        apply_point_at(points, job.get("point_at", {}), eng)
+        raw = {}
+        for bad in job.get("corrupt", []):
+            i = bad["element"]
+            raw[i] = corrupt_raw(bad["kind"], raw.get(i, raw_of(points[i], scalars[i], eng)), eng)
+
+        # DESCRIPTOR
+        over = job.get("desc", {})
+        d_count = value_of(over.get("count", count), eng)
+        d_first = value_of(over.get("first_window", first), eng)
+        d_wcount = value_of(over.get("window_count", wcount), eng)
+        d_pbase = point_base + over.get("point_base_add", 0)
+        d_sbase = scalar_base + over.get("scalar_base_add", 0)
+        d_flags = over.get("flags", 0)
+        d_rsvd = over.get("reserved", 0)
+        desc = eng.encode_desc(d_pbase, d_sbase, d_count, d_first, d_wcount, tag, d_flags, d_rsvd)
+
+        # ARRAYS
+        point_image = bytearray()
+        scalar_image = bytearray()
+        for i in range(count):
+            if i in raw:
+                xc, yc, pad, k = raw[i]
+                data = bytearray(eng.encode_point(None, raw=(xc, yc)))
+                if pad:
+                    data[-1] |= 0x80
+                point_image += data
+                scalar_image += k.to_bytes(32, "little")
+            else:
+                point_image += eng.encode_point(points[i])
+                scalar_image += eng.encode_scalar(scalars[i])
+        self.emit_beats(point_base, bytes(point_image))
+        self.emit_beats(scalar_base, bytes(scalar_image))
+
+        # EXPECTED OUTCOME
+        passes = []
+        result = None
+        mask0 = 0xFFFFFFFF
+        reads = 1
+        desc_lo = DRING_BASE + 64 * slot
+        reason = eng.check_desc(d_count, d_first, d_wcount, d_pbase, d_sbase, d_flags, d_rsvd)
+        if self.bus_error(desc_lo, 64):
+            record = eng.encode_record(mm.ST_DESC_ERROR)
+            mask0 = 0xF  # the reason of a descriptor read error is not specified
+            reads = 0
+        elif reason is not None:
+            record = eng.encode_record(mm.ST_BAD_DESC, reason, tag=tag)
+            reads = 0
+        elif count == 0:
+            record = eng.encode_record(mm.ST_OK, tag=tag, result=None)
+            reads = 0
+        elif aborted:
+            record = eng.encode_record(mm.ST_ABORTED, tag=tag)
+            mask0 = 0xF  # the reason of an aborted job is not specified
+        else:
+            bad = self.first_bad(count, raw, points, scalars, point_base, scalar_base)
+            if bad is not None:
+                record = eng.encode_record(mm.ST_BAD_INPUT, bad[1], bad[0], tag=tag)
+            else:
+                result, passes = eng.job_result(scalars, points, first, wcount)
+                if count <= PLAIN_CHECK_LIMIT:
+                    ranged = [eng.range_scalar(k, first, wcount) for k in scalars]
+                    plain = eng.msm_plain([k for k, pt in zip(ranged, points) if pt is not None],
+                                          [pt for pt in points if pt is not None])
+                    assert plain == result, "bucket method and plain MSM disagree"
+                record = eng.encode_record(mm.ST_OK, tag=tag, result=result)
+        status = record[0] & 0xF
+        expect = job.get("expect_status")
+        if expect is not None:
+            assert STATUS_CODES[expect] == status, f"job {seq}: model gives status {status}, case says {expect}"
+
+        d0, d1 = beats_of(desc)
+        self.emit("job", seq, reads, status, int(check), f"{d0:064x}", f"{d1:064x}")
+        self.emit("record", seq, f"{mask0:x}", *[f"{beat:064x}" for beat in beats_of(record)])
+        for window, table, adds in passes:
+            occupied = [(b, pt) for b, pt in enumerate(table) if pt is not None]
+            self.emit("pass", seq, window, adds, len(occupied))
+            for b, pt in occupied:
+                self.emit("b", f"{b:x}", f"{eng.to_mont(pt[0]):x}", f"{eng.to_mont(pt[1]):x}")
+        self.summary.append((seq, status, count, first, wcount, [(w, a) for w, _, a in passes]))
+
+    def first_bad(self, count, raw, points, scalars, point_base, scalar_base):
+        eng = self.eng
+        for i in range(count):
+            bus = self.bus_error(scalar_base + 32 * i, 32) or self.bus_error(point_base + eng.pb * 32 * i, eng.pb * 32)
+            if i in raw:
+                xc, yc, pad, k = raw[i]
+            else:
+                point = points[i]
+                xc, yc = (1 << (eng.cb - 2), 0) if point is None else (eng.to_mont(point[0]), eng.to_mont(point[1]))
+                pad, k = 0, scalars[i]
+            reason = eng.check_element(xc, yc, pad, k, bus)
+            if reason is not None:
+                return i, reason
+        return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    args = parser.parse_args()
+    case = json.loads(pathlib.Path(args.case).read_text())
+    writer = CaseWriter(case)
+    writer.summary = []
+    writer.write()
+    out = pathlib.Path(args.outdir)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "case.txt").write_text("\n".join(writer.lines) + "\n")
+    for seq, status, count, first, wcount, passes in writer.summary:
+        adds = " ".join(f"w{w}:{a}" for w, a in passes)
+        print(f"job {seq}: status {status} count {count} windows {first}+{wcount} adds {adds}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Runs the test cases of dv/tests/cases in parallel and prints one summary line."""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+CASES = ROOT / "dv" / "tests" / "cases"
+KNOWN = ROOT / "dv" / "tests" / "known_issues.txt"
+SIM = ROOT / "tools" / "sim.sh"
+PASS_MARKS = ("TEST PASSED", "PASS")
+
+
+def load_known():
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(":")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+def load_cases(suites, names):
+    cases = []
+    for path in sorted(CASES.glob("*.json")):
+        case = json.loads(path.read_text())
+        case.setdefault("name", path.stem)
+        if names and case["name"] not in names:
+            continue
+        if not names and not set(case.get("suite", ["ci"])) & set(suites):
+            continue
+        cases.append((path, case))
+    return cases
+
+
+def sim_command(case, path, work, simulator):
+    cmd = [str(SIM), "--build", str(work / "sim"), "--seed", str(case.get("seed", 1))]
+    if simulator == "verilator":
+        cmd.append("--verilator")
+    if case.get("kind") == "unit":
+        cmd += ["--top", case["top"]]
+        for filelist in case["filelists"]:
+            cmd += ["-f", str(ROOT / filelist)]
+        for define in case.get("defines", []):
+            cmd += ["--define", define]
+        for plusarg in case.get("plusargs", []):
+            cmd += ["--plusarg", plusarg]
+        return cmd
+    build = case["build"]
+    cmd += ["--top", "tb_gv_msm", "-f", str(ROOT / "dv" / "tb" / "tb.f"),
+            "--define", f"GV_CURVE={build['curve']}",
+            "--define", f"GV_WINDOW_BITS={build['window_bits']}",
+            "--define", f"GV_BATCH_MAX={build['batch_max']}",
+            "--plusarg", f"+case={work / 'data' / 'case.txt'}"]
+    if case.get("random_init", True):
+        cmd += ["--rand-init", "gv_msm"]
+    return cmd
+
+
+def run_case(path, case, out, simulator, timeout):
+    work = out / case["name"]
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "run.log"
+    start = time.time()
+    with log.open("w") as handle:
+        if case.get("kind") != "unit":
+            gen = subprocess.run([sys.executable, str(ROOT / "dv" / "model" / "gen_case.py"), str(path),
+                                  str(work / "data")], stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+            if gen.returncode != 0:
+                return case["name"], False, "case generation failed", time.time() - start
+        cmd = sim_command(case, path, work, simulator)
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        try:
+            sim = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return case["name"], False, f"no result within {timeout} s", time.time() - start
+    text = log.read_text(errors="replace")
+    lines = [line.strip() for line in text.splitlines()]
+    passed = sim.returncode == 0 and any(line in PASS_MARKS for line in lines)
+    passed = passed and not any(line.startswith("TEST FAILED") for line in lines)
+    detail = next((line for line in lines if line.startswith(("TEST FAILED", "FAIL", "%Error", "Error"))), "")
+    if not passed and not detail:
+        detail = f"exit {sim.returncode}, no pass line"
+    return case["name"], passed, detail, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--suite", action="append", default=[])
+    parser.add_argument("--case", action="append", default=[])
+    parser.add_argument("--out", default=str(ROOT / "build" / "tests"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--sim", choices=("poppy", "verilator"), default="poppy")
+    parser.add_argument("--timeout", type=int, default=1500)
+    args = parser.parse_args()
+
+    suites = args.suite or ["ci"]
+    cases = load_cases(suites, set(args.case))
+    if not cases:
+        print("no test case selected")
+        return 1
+    known = load_known()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Longest cases first, so that they do not start last
+    cases.sort(key=lambda item: -item[1].get("cost", 1))
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_case, path, case, out, args.sim, args.timeout) for path, case in cases]
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, detail, seconds = future.result()
+            results.append((name, passed, detail))
+            if passed:
+                state = "PASS" if name not in known else "PASS (listed as a known issue)"
+            else:
+                state = "KNOWN" if name in known else "FAIL"
+            print(f"{state:6} {name} ({seconds:.0f} s) {detail if not passed else ''}".rstrip(), flush=True)
+            for line in (out / name / "run.log").read_text(errors="replace").splitlines():
+                if line.startswith(("RATE", "REDUCE", "INVERTER", "METRIC")):
+                    print(f"       {line}")
+
+    failed = [name for name, passed, _ in results if not passed and name not in known]
+    known_failed = [name for name, passed, _ in results if not passed and name in known]
+    passed = [name for name, ok, _ in results if ok]
+    if known_failed:
+        print(f"known issues, failing as listed in {KNOWN.relative_to(ROOT)}: {', '.join(sorted(known_failed))}")
+    print(f"summary: {len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

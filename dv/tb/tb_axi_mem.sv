@@ -1,0 +1,287 @@
+// Host memory model on the engine's AXI4 master port.
+`timescale 1ns / 1ps
+module tb_axi_mem
+  import gv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                     awvalid_i,
+    output logic                     awready_o,
+    input  logic [  AXI_ID_BITS-1:0] awid_i,
+    input  logic [AXI_ADDR_BITS-1:0] awaddr_i,
+    input  logic [ AXI_LEN_BITS-1:0] awlen_i,
+    input  logic [              2:0] awsize_i,
+    input  logic [              1:0] awburst_i,
+    input  logic [              3:0] awcache_i,
+    input  logic [              2:0] awprot_i,
+    input  logic                     wvalid_i,
+    output logic                     wready_o,
+    input  logic [AXI_DATA_BITS-1:0] wdata_i,
+    input  logic [AXI_STRB_BITS-1:0] wstrb_i,
+    input  logic                     wlast_i,
+    output logic                     bvalid_o,
+    input  logic                     bready_i,
+    output logic [  AXI_ID_BITS-1:0] bid_o,
+    output logic [              1:0] bresp_o,
+    input  logic                     arvalid_i,
+    output logic                     arready_o,
+    input  logic [  AXI_ID_BITS-1:0] arid_i,
+    input  logic [AXI_ADDR_BITS-1:0] araddr_i,
+    input  logic [ AXI_LEN_BITS-1:0] arlen_i,
+    input  logic [              2:0] arsize_i,
+    input  logic [              1:0] arburst_i,
+    input  logic [              3:0] arcache_i,
+    input  logic [              2:0] arprot_i,
+    output logic                     rvalid_o,
+    input  logic                     rready_i,
+    output logic [  AXI_ID_BITS-1:0] rid_o,
+    output logic [AXI_DATA_BITS-1:0] rdata_o,
+    output logic [              1:0] rresp_o,
+    output logic                     rlast_o
+);
+
+  localparam int B_LATENCY = 8;
+  localparam int MAX_ERRORS = 16;
+
+  typedef struct {
+    logic [AXI_ID_BITS-1:0]   id;
+    logic [AXI_ADDR_BITS-1:0] addr;
+    int unsigned              len;
+    int unsigned              beat;
+    longint unsigned          due;
+  } burst_t;
+
+  typedef struct {
+    logic [AXI_ID_BITS-1:0] id;
+    logic [1:0]             resp;
+    longint unsigned        due;
+  } bresp_t;
+
+  // STORAGE AND SETTINGS
+  logic [AXI_DATA_BITS-1:0] mem[longint unsigned];
+  int unsigned latency = 200;
+  int unsigned stall_percent = 25;
+  bit reorder = 1'b1;
+  longint unsigned error_lo[MAX_ERRORS];
+  longint unsigned error_hi[MAX_ERRORS];
+  logic [1:0] error_resp[MAX_ERRORS];
+  int error_count = 0;
+  int protocol_errors = 0;
+
+  // TRAFFIC STATE
+  burst_t reads[$];
+  burst_t writes[$];
+  bresp_t bresps[$];
+  longint unsigned cycle = 0;
+  logic [1:0] write_resp;
+  int unsigned outstanding_peak = 0;
+  int unsigned seed = 0;
+  bit seed_pending = 1'b0;
+
+  // HOST SIDE ACCESS
+  function automatic void write_beat(input longint unsigned addr,
+                                     input logic [AXI_DATA_BITS-1:0] data);
+    mem[addr>>5] = data;
+  endfunction
+
+  function automatic logic [AXI_DATA_BITS-1:0] read_beat(input longint unsigned addr);
+    if (mem.exists(addr >> 5)) return mem[addr>>5];
+    return '0;
+  endfunction
+
+  function automatic void configure(input int unsigned lat, input int unsigned stall,
+                                    input bit order, input int unsigned rng_seed);
+    latency = lat;
+    stall_percent = stall;
+    reorder = order;
+    seed = rng_seed;
+    seed_pending = 1'b1;
+  endfunction
+
+  function automatic void add_error(input longint unsigned lo, input longint unsigned hi,
+                                    input logic [1:0] resp);
+    if (error_count < MAX_ERRORS) begin
+      error_lo[error_count]   = lo;
+      error_hi[error_count]   = hi;
+      error_resp[error_count] = resp;
+      error_count++;
+    end
+  endfunction
+
+  function automatic logic [1:0] resp_at(input longint unsigned addr);
+    for (int i = 0; i < error_count; i++) begin
+      if (addr >= error_lo[i] && addr < error_hi[i]) return error_resp[i];
+    end
+    return RESP_OKAY;
+  endfunction
+
+  function automatic bit go();
+    return ($urandom % 100) >= stall_percent;
+  endfunction
+
+  function automatic void protocol_error(input string msg);
+    protocol_errors++;
+    $error("memory: %s", msg);
+  endfunction
+
+  // REQUEST CHECKS
+  function automatic void check_read(input logic [AXI_ID_BITS-1:0] id,
+                                     input logic [AXI_ADDR_BITS-1:0] addr,
+                                     input logic [AXI_LEN_BITS-1:0] len);
+    if (arsize_i != 3'd5) protocol_error($sformatf("ARSIZE %0d", arsize_i));
+    if (arburst_i != 2'b01) protocol_error("ARBURST is not INCR");
+    if (arcache_i != 4'b0011) protocol_error($sformatf("ARCACHE %b", arcache_i));
+    if (arprot_i != 3'b000) protocol_error($sformatf("ARPROT %b", arprot_i));
+    if (addr[4:0] != 0) protocol_error($sformatf("unaligned read at %h", addr));
+    if (len > BURST_BEATS - 1) protocol_error($sformatf("read of %0d beats", len + 1));
+    if ({20'd0, addr[11:0]} + (len + 1) * BEAT_BYTES > 4096)
+      protocol_error($sformatf("read at %h of %0d beats crosses 4 KB", addr, len + 1));
+    if (id == ID_DESC && len != DESC_BEATS - 1)
+      protocol_error($sformatf("descriptor read of %0d beats", len + 1));
+    if (id != ID_DESC && id != ID_SCALAR && id != ID_POINT)
+      protocol_error($sformatf("read on ID %0d", id));
+  endfunction
+
+  function automatic void check_write();
+    if (awsize_i != 3'd5) protocol_error($sformatf("AWSIZE %0d", awsize_i));
+    if (awburst_i != 2'b01) protocol_error("AWBURST is not INCR");
+    if (awcache_i != 4'b0011) protocol_error($sformatf("AWCACHE %b", awcache_i));
+    if (awprot_i != 3'b000) protocol_error($sformatf("AWPROT %b", awprot_i));
+    if (awid_i != ID_RECORD) protocol_error($sformatf("write on ID %0d", awid_i));
+    if (awlen_i != RECORD_BEATS - 1) protocol_error($sformatf("write of %0d beats", awlen_i + 1));
+    if (awaddr_i[6:0] != 0) protocol_error($sformatf("record write at %h", awaddr_i));
+  endfunction
+
+  // CHANNELS
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads.delete();
+      writes.delete();
+      bresps.delete();
+      arready_o <= 1'b0;
+      awready_o <= 1'b0;
+      wready_o  <= 1'b0;
+      rvalid_o  <= 1'b0;
+      bvalid_o  <= 1'b0;
+      rid_o     <= '0;
+      rdata_o   <= '0;
+      rresp_o   <= '0;
+      rlast_o   <= 1'b0;
+      bid_o     <= '0;
+      bresp_o   <= '0;
+    end else begin
+      cycle++;
+      if (seed_pending) begin
+        void'($urandom(seed));
+        seed_pending = 1'b0;
+      end
+
+      // READ ADDRESS
+      if (arvalid_i && arready_o) begin
+        burst_t burst;
+        check_read(arid_i, araddr_i, arlen_i);
+        burst.id   = arid_i;
+        burst.addr = araddr_i;
+        burst.len  = arlen_i;
+        burst.beat = 0;
+        burst.due  = cycle + latency;
+        reads.push_back(burst);
+        if (reads.size() > outstanding_peak) outstanding_peak = reads.size();
+      end
+      arready_o <= go();
+
+      // READ DATA
+      if (rvalid_o && rready_i) begin
+        for (int i = 0; i < reads.size(); i++) begin
+          if (reads[i].id == rid_o) begin
+            reads[i].beat++;
+            if (reads[i].beat > reads[i].len) reads.delete(i);
+            break;
+          end
+        end
+      end
+      if (!rvalid_o || rready_i) begin
+        int pick;
+        int ready_count;
+        bit [15:0] seen;
+        pick = -1;
+        ready_count = 0;
+        seen = '0;
+        rvalid_o <= 1'b0;
+        for (int i = 0; i < reads.size(); i++) begin
+          if (!seen[reads[i].id]) begin
+            seen[reads[i].id] = 1'b1;
+            if (reads[i].due <= cycle) begin
+              ready_count++;
+              if (pick < 0 || (reorder && ($urandom % ready_count) == 0)) pick = i;
+            end
+          end
+        end
+        if (pick >= 0 && go()) begin
+          longint unsigned addr;
+          addr = reads[pick].addr + reads[pick].beat * BEAT_BYTES;
+          rvalid_o <= 1'b1;
+          rid_o    <= reads[pick].id;
+          rdata_o  <= read_beat(addr);
+          rresp_o  <= resp_at(addr);
+          rlast_o  <= (reads[pick].beat == reads[pick].len);
+        end
+      end
+      if (rvalid_o && !rready_i) protocol_error("RREADY low with RVALID high");
+
+      // WRITE ADDRESS
+      if (awvalid_i && awready_o) begin
+        burst_t burst;
+        check_write();
+        burst.id   = awid_i;
+        burst.addr = awaddr_i;
+        burst.len  = awlen_i;
+        burst.beat = 0;
+        burst.due  = 0;
+        writes.push_back(burst);
+        write_resp = RESP_OKAY;
+      end
+      awready_o <= go();
+
+      // WRITE DATA
+      if (wvalid_i && wready_o) begin
+        if (writes.size() == 0) begin
+          protocol_error("write data without an accepted address");
+        end else begin
+          longint unsigned addr;
+          addr = writes[0].addr + writes[0].beat * BEAT_BYTES;
+          if (wstrb_i != '1) protocol_error($sformatf("partial strobe %h", wstrb_i));
+          if (wlast_i != (writes[0].beat == writes[0].len))
+            protocol_error(
+                $sformatf("WLAST %0d on beat %0d of %0d", wlast_i, writes[0].beat, writes[0].len + 1
+                ));
+          if (resp_at(addr) == RESP_OKAY) write_beat(addr, wdata_i);
+          else write_resp = resp_at(addr);
+          writes[0].beat++;
+          if (writes[0].beat > writes[0].len) begin
+            bresp_t rsp;
+            rsp.id   = writes[0].id;
+            rsp.resp = write_resp;
+            rsp.due  = cycle + B_LATENCY;
+            bresps.push_back(rsp);
+            writes.delete(0);
+            write_resp = RESP_OKAY;
+          end
+        end
+      end
+      wready_o <= go() && (writes.size() > 0);
+
+      // WRITE RESPONSE
+      if (bvalid_o && bready_i) begin
+        bresps.delete(0);
+        bvalid_o <= 1'b0;
+      end else if (!bvalid_o && bresps.size() > 0 && bresps[0].due <= cycle && go()) begin
+        bvalid_o <= 1'b1;
+        bid_o    <= bresps[0].id;
+        bresp_o  <= bresps[0].resp;
+      end
+    end
+  end
+
+endmodule
