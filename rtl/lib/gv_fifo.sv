@@ -59,6 +59,6 @@ module gv_fifo
     if (push) store_q[wr_ptr_q] <= in_data_i;
   end
 
-  `GV_ASSERT_HANDSHAKE(fifo_out, out_valid_o, out_ready_i, out_data_o, clk_i, rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE(fifo_out, out_valid_o, out_ready_i || flush_i, out_data_o)
 
 endmodule
