@@ -286,8 +286,13 @@ module tb_gv_msm;
     s_rready <= 1'b0;
   endtask
 
+  // From a random start state the internal reset may see no falling edge, so flops only clear
+  // on the first clock and the design's own checks are held off until then.
   task automatic apply_reset(input int cycles);
+    $assertoff(0, dut);
     rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    $asserton(0, dut);
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
