@@ -1,11 +1,16 @@
-// Bucket scheduler: bucket table, classification and batch assembly.
+// Bucket scheduler: bucket table, classification, collision pairing and batch assembly.
 module gv_sched
   import gv_pkg::*;
 #(
     parameter int FIELD_BITS = 381,
     parameter int WINDOW_BITS = 13,
     parameter int BATCH_MAX = 256,
-    parameter logic [FIELD_BITS-1:0] P_MOD = gv_curve_pkg::BLS12_381_P[FIELD_BITS-1:0]
+    parameter logic [FIELD_BITS-1:0] P_MOD = gv_curve_pkg::BLS12_381_P[FIELD_BITS-1:0],
+    // Three batches of busy buckets, plus room for buckets that are being
+    // read, classified or written directly. A fresh point waits for an entry
+    // if the store is ever short, so this sets only the rate. Smaller stores
+    // are for tests of the full store.
+    parameter int STORE_DEPTH = BATCH_CTX * BATCH_MAX + 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -69,14 +74,12 @@ module gv_sched
   localparam int BUCKET_ADDR_BITS = WINDOW_BITS - 1;
   localparam int BUCKETS = 1 << BUCKET_ADDR_BITS;
 
-  // Three batches of busy buckets, plus room for buckets that are being
-  // read, classified or written directly. A fresh point waits for an entry
-  // if the store is ever short, so this sets only the rate.
-  localparam int STORE_DEPTH = BATCH_CTX * BATCH_MAX + 32;
   localparam int STORE_ADDR_BITS = $clog2(STORE_DEPTH);
   localparam int CONTEXTS = 8;
   localparam int READ_QUEUE_DEPTH = 4;
   localparam int READ_QUEUE_COUNT_BITS = $clog2(READ_QUEUE_DEPTH + 1);
+  localparam int PAIR_QUEUE_DEPTH = 4;
+  localparam int PAIR_QUEUE_COUNT_BITS = $clog2(PAIR_QUEUE_DEPTH + 1);
   localparam int HELD_BITS = STORE_ADDR_BITS + 4;
 
   logic clear;
@@ -87,7 +90,13 @@ module gv_sched
   logic [BUCKET_ADDR_BITS-1:0] take_bucket;
   logic [FE-1:0] take_x, take_y;
   logic [READ_QUEUE_COUNT_BITS-1:0] read_queue_count;
-  logic lookup_pending, table_idle;
+  logic pair_out_valid;
+  logic [BUCKET_ADDR_BITS-1:0] pair_out_bucket;
+  logic [STORE_ADDR_BITS-1:0] pair_out_entry, cancel_entry;
+  logic [FE-1:0] pair_out_x1, pair_out_y1, pair_out_x2, pair_out_y2;
+  logic [PAIR_QUEUE_COUNT_BITS-1:0] pair_queue_count;
+  logic cancel_valid, cancel_ready;
+  logic lookup_pending, table_idle, store_empty;
   logic [HELD_BITS-1:0] table_held;
 
   gv_sched_table #(
@@ -95,7 +104,8 @@ module gv_sched
       .BUCKET_ADDR_BITS (BUCKET_ADDR_BITS),
       .STORE_DEPTH(STORE_DEPTH),
       .CONTEXTS   (CONTEXTS),
-      .READ_QUEUE_DEPTH   (READ_QUEUE_DEPTH)
+      .READ_QUEUE_DEPTH   (READ_QUEUE_DEPTH),
+      .PAIR_QUEUE_DEPTH   (PAIR_QUEUE_DEPTH)
   ) u_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -118,6 +128,18 @@ module gv_sched
       .take_x_o          (take_x),
       .take_y_o          (take_y),
       .read_queue_count_i(read_queue_count),
+      .pair_out_valid_o  (pair_out_valid),
+      .pair_out_bucket_o (pair_out_bucket),
+      .pair_out_entry_o  (pair_out_entry),
+      .pair_out_x1_o     (pair_out_x1),
+      .pair_out_y1_o     (pair_out_y1),
+      .pair_out_x2_o     (pair_out_x2),
+      .pair_out_y2_o     (pair_out_y2),
+      .pair_queue_count_i(pair_queue_count),
+      .cancel_valid_i    (cancel_valid),
+      .cancel_ready_o    (cancel_ready),
+      .cancel_entry_i    (cancel_entry),
+      .store_empty_o     (store_empty),
       .lookup_pending_o  (lookup_pending),
       .held_o            (table_held),
       .idle_o            (table_idle)
@@ -128,15 +150,19 @@ module gv_sched
   logic slot_valid, slot_ready;
   slot_kind_e slot_kind;
   logic [BUCKET_ADDR_BITS-1:0] slot_bucket;
+  logic [STORE_ADDR_BITS-1:0] slot_entry;
   logic [FE-1:0] slot_x1, slot_y1, slot_x2, slot_y2, slot_den;
-  logic absorb, classify_quiet, classify_idle;
-  logic [3:0] classify_held;
+  logic classify_quiet, classify_idle;
+  logic [1:0] absorb;
+  logic [5:0] classify_held;
 
   gv_sched_classify #(
       .FIELD_BITS      (FIELD_BITS),
       .BUCKET_ADDR_BITS(BUCKET_ADDR_BITS),
       .P_MOD           (P_MOD),
-      .READ_QUEUE_DEPTH(READ_QUEUE_DEPTH)
+      .READ_QUEUE_DEPTH(READ_QUEUE_DEPTH),
+      .PAIR_QUEUE_DEPTH(PAIR_QUEUE_DEPTH),
+      .STORE_ADDR_BITS (STORE_ADDR_BITS)
   ) u_classify (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -146,6 +172,14 @@ module gv_sched
       .take_x_i          (take_x),
       .take_y_i          (take_y),
       .read_queue_count_o(read_queue_count),
+      .pair_valid_i      (pair_out_valid),
+      .pair_bucket_i     (pair_out_bucket),
+      .pair_entry_i      (pair_out_entry),
+      .pair_x1_i         (pair_out_x1),
+      .pair_y1_i         (pair_out_y1),
+      .pair_x2_i         (pair_out_x2),
+      .pair_y2_i         (pair_out_y2),
+      .pair_queue_count_o(pair_queue_count),
       .brd_valid_o       (brd_valid_o),
       .brd_ready_i       (brd_ready_i),
       .brd_bucket_o      (brd_index),
@@ -163,11 +197,15 @@ module gv_sched
       .slot_ready_i      (slot_ready),
       .slot_kind_o       (slot_kind),
       .slot_bucket_o     (slot_bucket),
+      .slot_entry_o      (slot_entry),
       .slot_x1_o         (slot_x1),
       .slot_y1_o         (slot_y1),
       .slot_x2_o         (slot_x2),
       .slot_y2_o         (slot_y2),
       .slot_den_o        (slot_den),
+      .free_valid_o      (cancel_valid),
+      .free_ready_i      (cancel_ready),
+      .free_entry_o      (cancel_entry),
       .win_fail_o        (win_fail_o),
       .absorb_o          (absorb),
       .held_o            (classify_held),
@@ -193,6 +231,7 @@ module gv_sched
       .slot_ready_o      (slot_ready),
       .slot_kind_i       (slot_kind),
       .slot_bucket_i     (slot_bucket),
+      .slot_entry_i      (ENTRY_BITS'(slot_entry)),
       .slot_x1_i         (slot_x1),
       .slot_y1_i         (slot_y1),
       .slot_x2_i         (slot_x2),
@@ -263,28 +302,63 @@ module gv_sched
   `GV_ASSERT(sched_pair_entry_range,
              pair_valid_i |-> (pair_meta_i.entry < ENTRY_BITS'(STORE_DEPTH)))
   `GV_ASSERT(sched_done_idle, accum_done_o |-> idle_o)
+  `GV_ASSERT(sched_store_returned, all_idle |-> store_empty)
 
 `ifdef GV_ASSERT_ON
   // SHADOW BOOKKEEPING
   // Per bucket, a read that has been issued and not yet answered by a
-  // landed write, and a write that has been handed on and not yet landed.
-  // Per batch, the buckets that hold a slot in it.
+  // landed write, a write that has been handed on and not yet landed, and
+  // the balance of points that came in for it against points that left
+  // through a take or a pair. Per batch, the buckets that hold a slot in it.
   logic read_open_q[BUCKETS];
   logic write_flight_q[BUCKETS];
   logic batch_bucket_q[BATCH_CTX][BUCKETS];
+  int balance_q[BUCKETS];
   logic [31:0] points_in_q, points_out_q;
-  logic read_fire, write_fire, op_fire, bucket_op;
+  logic read_fire, write_fire, op_fire, bucket_op, pt_fire, result_fire;
 
   assign read_fire = brd_valid_o && brd_ready_i;
   assign write_fire = bwr_valid_o && bwr_ready_i;
   assign op_fire = op_valid_o && op_ready_i;
+  assign pt_fire = pt_valid_i && pt_ready_o;
+  assign result_fire = pair_valid_i && pair_ready_o;
   assign bucket_op = (op_meta_o.kind == OP_ADD_BUCKET) || (op_meta_o.kind == OP_DBL_BUCKET);
+
+  // Up to four balance events land in one cycle, and each write carries the
+  // sum of every event on its bucket, so writes to one bucket agree.
+  localparam int BALANCE_EVENTS = 4;
+  logic event_valid[BALANCE_EVENTS];
+  logic [BUCKET_ADDR_BITS-1:0] event_bucket[BALANCE_EVENTS];
+  int event_step[BALANCE_EVENTS];
+  int event_sum[BALANCE_EVENTS];
+
+  always_comb begin
+    event_valid[0]  = pt_fire;
+    event_bucket[0] = pt_meta_i.bucket[BUCKET_ADDR_BITS-1:0];
+    event_step[0]   = 1;
+    event_valid[1]  = result_fire;
+    event_bucket[1] = pair_meta_i.bucket[BUCKET_ADDR_BITS-1:0];
+    event_step[1]   = 1;
+    event_valid[2]  = take_valid;
+    event_bucket[2] = take_bucket;
+    event_step[2]   = -1;
+    event_valid[3]  = pair_out_valid;
+    event_bucket[3] = pair_out_bucket;
+    event_step[3]   = -2;
+    for (int e = 0; e < BALANCE_EVENTS; e++) begin
+      event_sum[e] = 0;
+      for (int f = 0; f < BALANCE_EVENTS; f++) begin
+        if (event_valid[f] && (event_bucket[f] == event_bucket[e])) event_sum[e] += event_step[f];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int b = 0; b < BUCKETS; b++) begin
         read_open_q[b] <= 1'b0;
         write_flight_q[b] <= 1'b0;
+        balance_q[b] <= 0;
         for (int k = 0; k < BATCH_CTX; k++) batch_bucket_q[k][b] <= 1'b0;
       end
       points_in_q  <= '0;
@@ -293,6 +367,7 @@ module gv_sched
       for (int b = 0; b < BUCKETS; b++) begin
         read_open_q[b] <= 1'b0;
         write_flight_q[b] <= 1'b0;
+        balance_q[b] <= 0;
         for (int k = 0; k < BATCH_CTX; k++) batch_bucket_q[k][b] <= 1'b0;
       end
       points_in_q  <= '0;
@@ -310,12 +385,16 @@ module gv_sched
       end
       if (op_fire && bucket_op)
         batch_bucket_q[op_meta_o.batch][op_meta_o.bucket[BUCKET_ADDR_BITS-1:0]] <= 1'b1;
-      points_in_q <= points_in_q + 32'(pt_valid_i && pt_ready_o) + 32'(pair_valid_i && pair_ready_o);
+      for (int e = 0; e < BALANCE_EVENTS; e++) begin
+        if (event_valid[e]) balance_q[event_bucket[e]] <= balance_q[event_bucket[e]] + event_sum[e];
+      end
+      points_in_q  <= points_in_q + 32'(pt_fire) + 32'(result_fire);
       points_out_q <= points_out_q + 32'(absorb);
     end
   end
 
   logic read_clean, write_owed, op_owed, op_conflict, landed_owed, conserved, op_not_identity;
+  logic same_point;
   assign read_clean = !read_open_q[brd_index] && !write_flight_q[brd_index];
   assign write_owed = read_open_q[bwr_index] && !write_flight_q[bwr_index];
   assign op_owed = read_open_q[op_meta_o.bucket[BUCKET_ADDR_BITS-1:0]] &&
@@ -323,18 +402,31 @@ module gv_sched
   assign op_conflict = batch_bucket_q[op_meta_o.batch][op_meta_o.bucket[BUCKET_ADDR_BITS-1:0]];
   assign landed_owed = write_flight_q[landed_bucket_i[BUCKET_ADDR_BITS-1:0]];
   assign conserved = (points_in_q == (points_out_q + 32'(table_held) + 32'(classify_held)));
-  assign op_not_identity = (op_meta_o.kind == OP_DBL_BUCKET) ?
-      ((op_x1_o == op_x2_o) && (op_y1_o == op_y2_o) && (op_y1_o != '0)) : (op_x1_o != op_x2_o);
+  assign same_point = (op_x1_o == op_x2_o) && (op_y1_o == op_y2_o) && (op_y1_o != '0);
+  assign op_not_identity = ((op_meta_o.kind == OP_DBL_BUCKET) || (op_meta_o.kind == OP_DBL_PAIR)) ?
+      same_point : (op_x1_o != op_x2_o);
 
-  // Every point is held in exactly one place until it is classified, and
-  // a pair result counts as one incoming point here.
+  // A fresh point and a pair result each count as one point until they
+  // are classified, and a pair counts as two.
   `GV_ASSERT(sched_conservation, conserved)
   `GV_ASSERT(sched_read_no_write_in_flight, read_fire |-> read_clean)
   `GV_ASSERT(sched_write_after_read, write_fire |-> write_owed)
   `GV_ASSERT(sched_op_after_read, (op_fire && bucket_op) |-> op_owed)
   `GV_ASSERT(sched_batch_distinct, (op_fire && bucket_op) |-> !op_conflict)
-  `GV_ASSERT(sched_batch_no_identity, (op_fire && bucket_op) |-> op_not_identity)
+  `GV_ASSERT(sched_batch_no_identity, op_fire |-> op_not_identity)
   `GV_ASSERT(sched_landed_owed, (landed_valid_i && !clear) |-> landed_owed)
+
+  // Every point that came in for a bucket has left through a take or a
+  // pair by the end of the accumulation.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && done_now) begin
+      for (int b = 0; b < BUCKETS; b++) begin
+        sched_bucket_balance :
+        assert (balance_q[b] == 0)
+        else $error("%m: bucket %0d has a balance of %0d points", b, balance_q[b]);
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module gv_sched_batch
     output logic                              slot_ready_o,
     input  slot_kind_e                        slot_kind_i,
     input  logic       [BUCKET_ADDR_BITS-1:0] slot_bucket_i,
+    input  logic       [      ENTRY_BITS-1:0] slot_entry_i,
     input  logic       [              FE-1:0] slot_x1_i,
     input  logic       [              FE-1:0] slot_y1_i,
     input  logic       [              FE-1:0] slot_x2_i,
@@ -126,6 +127,7 @@ module gv_sched_batch
     place_meta.slot = place_slot;
     place_meta.kind = slot_kind_i;
     place_meta.bucket = BUCKET_BITS'(slot_bucket_i);
+    place_meta.entry = slot_entry_i;
   end
 
   gv_fifo #(

@@ -1,4 +1,4 @@
-// Bucket reads and the classification of each point against its bucket.
+// Bucket reads and the classification of a point against its bucket or its parked partner.
 module gv_sched_classify
   import gv_pkg::*;
 #(
@@ -8,8 +8,11 @@ module gv_sched_classify
     parameter int READ_QUEUE_DEPTH = 4,
     parameter int WRITE_DEPTH = 4,
     parameter int SLOT_DEPTH = 4,
+    parameter int PAIR_QUEUE_DEPTH = 4,
+    parameter int STORE_ADDR_BITS = 10,
     localparam int FE = FIELD_BITS,
-    localparam int READ_QUEUE_COUNT_BITS = $clog2(READ_QUEUE_DEPTH + 1)
+    localparam int READ_QUEUE_COUNT_BITS = $clog2(READ_QUEUE_DEPTH + 1),
+    localparam int PAIR_QUEUE_COUNT_BITS = $clog2(PAIR_QUEUE_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,6 +24,16 @@ module gv_sched_classify
     input  logic [                   FE-1:0] take_x_i,
     input  logic [                   FE-1:0] take_y_i,
     output logic [READ_QUEUE_COUNT_BITS-1:0] read_queue_count_o,
+
+    // PAIRS WITH A PARKED POINT, room reserved through the pair queue count
+    input  logic                             pair_valid_i,
+    input  logic [     BUCKET_ADDR_BITS-1:0] pair_bucket_i,
+    input  logic [      STORE_ADDR_BITS-1:0] pair_entry_i,
+    input  logic [                   FE-1:0] pair_x1_i,
+    input  logic [                   FE-1:0] pair_y1_i,
+    input  logic [                   FE-1:0] pair_x2_i,
+    input  logic [                   FE-1:0] pair_y2_i,
+    output logic [PAIR_QUEUE_COUNT_BITS-1:0] pair_queue_count_o,
 
     // BUCKET READS
     output logic                                  brd_valid_o,
@@ -44,15 +57,21 @@ module gv_sched_classify
     input  logic                              slot_ready_i,
     output slot_kind_e                        slot_kind_o,
     output logic       [BUCKET_ADDR_BITS-1:0] slot_bucket_o,
+    output logic       [ STORE_ADDR_BITS-1:0] slot_entry_o,
     output logic       [              FE-1:0] slot_x1_o,
     output logic       [              FE-1:0] slot_y1_o,
     output logic       [              FE-1:0] slot_x2_o,
     output logic       [              FE-1:0] slot_y2_o,
     output logic       [              FE-1:0] slot_den_o,
 
+    // ENTRIES OF CANCELLED PAIRS
+    output logic                       free_valid_o,
+    input  logic                       free_ready_i,
+    output logic [STORE_ADDR_BITS-1:0] free_entry_o,
+
     output logic       win_fail_o,
-    output logic       absorb_o,    // a point has been classified
-    output logic [3:0] held_o,      // points between the table and the outputs
+    output logic [1:0] absorb_o,    // points classified this cycle
+    output logic [5:0] held_o,      // points between the table and the outputs
     output logic       quiet_o,     // nothing here can still add a slot
     output logic       idle_o
 );
@@ -64,10 +83,12 @@ module gv_sched_classify
   localparam int FLIGHT_BITS = $clog2(MAX_DEPTH + 1) + 1;
   localparam int WRITE_COUNT_BITS = $clog2(WRITE_DEPTH + 1);
   localparam int SLOT_FIFO_COUNT_BITS = $clog2(SLOT_DEPTH + 1);
+  localparam int FREE_DEPTH = 4;
+  localparam int FREE_COUNT_BITS = $clog2(FREE_DEPTH + 1);
   localparam int CHUNK_BITS = 64;
   localparam int CHUNKS = (FE + CHUNK_BITS - 1) / CHUNK_BITS;
   localparam int PAD_BITS = CHUNKS * CHUNK_BITS;
-  localparam int CTL_BITS = BUCKET_ADDR_BITS + 2;
+  localparam int CTL_BITS = BUCKET_ADDR_BITS + STORE_ADDR_BITS + 3;
 
   function automatic logic [QUEUE_PTR_BITS-1:0] next_ptr(input logic [QUEUE_PTR_BITS-1:0] ptr);
     return (ptr == QUEUE_PTR_BITS'(READ_QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -89,14 +110,31 @@ module gv_sched_classify
   logic [FLIGHT_BITS-1:0] flight_q;  // reads issued and not yet classified
   logic [WRITE_COUNT_BITS-1:0] write_count;
   logic [SLOT_FIFO_COUNT_BITS-1:0] slot_count;
-  logic read_credit, read_fire, response;
+  logic [FREE_COUNT_BITS-1:0] free_count;
+  logic read_credit, pair_credit, read_fire, response, pair_admit;
   logic stage4_valid_q;
 
-  // A read is issued only when both output queues have room for its
-  // outcome, because the response cannot be held back.
-  assign read_credit =
-      ((FLIGHT_BITS'(write_count) + flight_q) < FLIGHT_BITS'(WRITE_DEPTH)) &&
-      ((FLIGHT_BITS'(slot_count) + flight_q) < FLIGHT_BITS'(SLOT_DEPTH));
+  function automatic logic room(input logic [FLIGHT_BITS-1:0] used, input int depth);
+    return int'(used) < depth;
+  endfunction
+
+  // A read is issued only when every output queue has room for its
+  // outcome, because the response cannot be held back. A pair leaves room
+  // for a read that is waiting, so that brd_valid_o never drops.
+  assign read_credit = room(
+      FLIGHT_BITS'(write_count) + flight_q, WRITE_DEPTH
+  ) && room(
+      FLIGHT_BITS'(slot_count) + flight_q, SLOT_DEPTH
+  ) && room(
+      FLIGHT_BITS'(free_count) + flight_q, FREE_DEPTH
+  );
+  assign pair_credit = room(
+      FLIGHT_BITS'(write_count) + flight_q + FLIGHT_BITS'(brd_valid_o), WRITE_DEPTH
+  ) && room(
+      FLIGHT_BITS'(slot_count) + flight_q + FLIGHT_BITS'(brd_valid_o), SLOT_DEPTH
+  ) && room(
+      FLIGHT_BITS'(free_count) + flight_q + FLIGHT_BITS'(brd_valid_o), FREE_DEPTH
+  );
 
   assign brd_valid_o = (queue_unsent_q != '0) && read_credit && !clear_i;
   assign brd_bucket_o = queue_bucket_q[queue_issue_q];
@@ -125,7 +163,8 @@ module gv_sched_classify
       if (response) queue_head_q <= next_ptr(queue_head_q);
       queue_count_q <= queue_count_q + READ_QUEUE_COUNT_BITS'(take_valid_i) - READ_QUEUE_COUNT_BITS'(response);
       queue_unsent_q <= queue_unsent_q + READ_QUEUE_COUNT_BITS'(take_valid_i) - READ_QUEUE_COUNT_BITS'(read_fire);
-      flight_q <= flight_q + FLIGHT_BITS'(read_fire) - FLIGHT_BITS'(stage4_valid_q);
+      flight_q <= flight_q + FLIGHT_BITS'(read_fire) + FLIGHT_BITS'(pair_admit) -
+          FLIGHT_BITS'(stage4_valid_q);
     end
   end
 
@@ -137,11 +176,46 @@ module gv_sched_classify
     end
   end
 
-  // STAGE 1: RESPONSE AND POINT
+  // PAIR QUEUE
+  logic pair_queue_valid;
+  logic [BUCKET_ADDR_BITS-1:0] pair_queue_bucket;
+  logic [STORE_ADDR_BITS-1:0] pair_queue_entry;
+  logic [FE-1:0] pair_queue_x1, pair_queue_y1, pair_queue_x2, pair_queue_y2;
+  logic pair_queue_ready;
+
+  gv_fifo #(
+      .WIDTH(BUCKET_ADDR_BITS + STORE_ADDR_BITS + 4 * FE),
+      .DEPTH(PAIR_QUEUE_DEPTH)
+  ) u_pair_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(clear_i),
+      .in_valid_i(pair_valid_i && !clear_i),
+      .in_ready_o(pair_queue_ready),
+      .in_data_i({pair_bucket_i, pair_entry_i, pair_y2_i, pair_x2_i, pair_y1_i, pair_x1_i}),
+      .out_valid_o(pair_queue_valid),
+      .out_ready_i(pair_admit),
+      .out_data_o({
+        pair_queue_bucket,
+        pair_queue_entry,
+        pair_queue_y2,
+        pair_queue_x2,
+        pair_queue_y1,
+        pair_queue_x1
+      }),
+      .count_o(pair_queue_count_o)
+  );
+
+  // Bucket responses cannot wait, so a pair takes the lanes in a cycle
+  // without one.
+  assign pair_admit = pair_queue_valid && !response && pair_credit && !clear_i;
+
+  // STAGE 1: RESPONSE OR PAIR
   // Coordinates of an empty or uncorrectable bucket are zeroed here, because
   // the lanes below take reduced operands only.
-  logic stage1_valid_q;
+  logic stage1_valid_q, stage1_pair_q;
   logic [BUCKET_ADDR_BITS-1:0] stage1_bucket_q;
+  logic [ STORE_ADDR_BITS-1:0] stage1_entry_q;
   logic stage1_occupied_q, stage1_uncorrectable_q;
   logic [FE-1:0] stage1_x1_q, stage1_y1_q, stage1_x2_q, stage1_y2_q;
   logic bucket_usable;
@@ -151,27 +225,39 @@ module gv_sched_classify
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q <= 1'b0;
+      stage1_pair_q  <= 1'b0;
     end else begin
-      stage1_valid_q <= response;
+      stage1_valid_q <= response || pair_admit;
+      stage1_pair_q  <= pair_admit;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (response) begin
       stage1_bucket_q <= queue_bucket_q[queue_head_q];
+      stage1_entry_q <= '0;
       stage1_occupied_q <= bucket_usable;
       stage1_uncorrectable_q <= brd_rsp_status_i.uncorrectable;
       stage1_x1_q <= bucket_usable ? brd_rsp_x_i : '0;
       stage1_y1_q <= bucket_usable ? brd_rsp_y_i : '0;
       stage1_x2_q <= queue_x_q[queue_head_q];
       stage1_y2_q <= queue_y_q[queue_head_q];
+    end else if (pair_admit) begin
+      stage1_bucket_q <= pair_queue_bucket;
+      stage1_entry_q <= pair_queue_entry;
+      stage1_occupied_q <= 1'b1;
+      stage1_uncorrectable_q <= 1'b0;
+      stage1_x1_q <= pair_queue_x1;
+      stage1_y1_q <= pair_queue_y1;
+      stage1_x2_q <= pair_queue_x2;
+      stage1_y2_q <= pair_queue_y2;
     end
   end
 
   // STAGES 2 AND 3: MODULAR LANES
   // The lanes carry the operands in their tags to keep them aligned with
   // x2 - x1, y1 + y2 and 2 * y1.
-  logic stage2_live_q, stage3_live_q;
+  logic stage2_live_q, stage3_live_q, stage2_pair_q, stage3_pair_q;
   logic dx_valid, sum_valid, double_valid, stage3_valid;
   logic [FE-1:0] stage3_dx, stage3_sum, stage3_double;
   logic [CTL_BITS-1:0] stage3_ctl;
@@ -181,12 +267,18 @@ module gv_sched_classify
     if (!rst_ni) begin
       stage2_live_q <= 1'b0;
       stage3_live_q <= 1'b0;
+      stage2_pair_q <= 1'b0;
+      stage3_pair_q <= 1'b0;
     end else if (clear_i) begin
       stage2_live_q <= 1'b0;
       stage3_live_q <= 1'b0;
+      stage2_pair_q <= 1'b0;
+      stage3_pair_q <= 1'b0;
     end else begin
       stage2_live_q <= stage1_valid_q;
       stage3_live_q <= stage2_live_q;
+      stage2_pair_q <= stage1_valid_q && stage1_pair_q;
+      stage3_pair_q <= stage2_pair_q;
     end
   end
 
@@ -195,16 +287,18 @@ module gv_sched_classify
       .MODULUS (P_MOD),
       .TAG_BITS(CTL_BITS)
   ) u_dx (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (stage1_valid_q),
-      .sub_i      (1'b1),
-      .a_i        (stage1_x2_q),
-      .b_i        (stage1_x1_q),
-      .tag_i      ({stage1_bucket_q, stage1_occupied_q, stage1_uncorrectable_q}),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(stage1_valid_q),
+      .sub_i(1'b1),
+      .a_i(stage1_x2_q),
+      .b_i(stage1_x1_q),
+      .tag_i({
+        stage1_pair_q, stage1_entry_q, stage1_bucket_q, stage1_occupied_q, stage1_uncorrectable_q
+      }),
       .out_valid_o(dx_valid),
-      .sum_o      (stage3_dx),
-      .tag_o      (stage3_ctl)
+      .sum_o(stage3_dx),
+      .tag_o(stage3_ctl)
   );
 
   gv_modadd #(
@@ -248,7 +342,8 @@ module gv_sched_classify
   // STAGE 4: ZERO AND EQUALITY TESTS PER CHUNK
   logic [CHUNKS-1:0] stage4_dx_zero_q, stage4_sum_zero_q, stage4_y_equal_q;
   logic [BUCKET_ADDR_BITS-1:0] stage4_bucket_q;
-  logic stage4_occupied_q, stage4_uncorrectable_q;
+  logic [ STORE_ADDR_BITS-1:0] stage4_entry_q;
+  logic stage4_pair_q, stage4_occupied_q, stage4_uncorrectable_q;
   logic [FE-1:0] stage4_x1_q, stage4_y1_q, stage4_x2_q, stage4_y2_q, stage4_dx_q, stage4_double_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,7 +361,8 @@ module gv_sched_classify
       stage4_dx_zero_q <= zero_chunks(stage3_dx);
       stage4_sum_zero_q <= zero_chunks(stage3_sum);
       stage4_y_equal_q <= zero_chunks(stage3_bucket_point[2*FE-1:FE] ^ stage3_new_point[2*FE-1:FE]);
-      {stage4_bucket_q, stage4_occupied_q, stage4_uncorrectable_q} <= stage3_ctl;
+      {stage4_pair_q, stage4_entry_q, stage4_bucket_q, stage4_occupied_q, stage4_uncorrectable_q} <=
+          stage3_ctl;
       {stage4_y1_q, stage4_x1_q} <= stage3_bucket_point;
       {stage4_y2_q, stage4_x2_q} <= stage3_new_point;
       stage4_dx_q <= stage3_dx;
@@ -276,7 +372,7 @@ module gv_sched_classify
 
   // DECISION
   logic same_x, opposite_y, same_y;
-  logic to_write, to_slot, failed;
+  logic to_write, to_slot, to_free, failed;
   bkt_wr_op_e write_op;
   logic [FE-1:0] write_x, write_y;
   slot_kind_e kind;
@@ -286,12 +382,29 @@ module gv_sched_classify
     opposite_y = &stage4_sum_zero_q;
     same_y = &stage4_y_equal_q;
     to_write = 1'b1;
+    to_slot = 1'b0;
+    to_free = 1'b0;
     failed = 1'b0;
     write_op = BW_SET;
     write_x = stage4_x2_q;
     write_y = stage4_y2_q;
     kind = OP_ADD_BUCKET;
-    if (!stage4_occupied_q) begin
+    if (stage4_pair_q) begin
+      // A cancelled pair frees the parked point's entry and nothing re-enters.
+      to_write = 1'b0;
+      if (!same_x) begin
+        to_slot = 1'b1;
+        kind = OP_ADD_PAIR;
+      end else if (opposite_y) begin
+        to_free = 1'b1;
+      end else if (same_y) begin
+        to_slot = 1'b1;
+        kind = OP_DBL_PAIR;
+      end else begin
+        to_free = 1'b1;
+        failed  = 1'b1;
+      end
+    end else if (!stage4_occupied_q) begin
       failed = stage4_uncorrectable_q;
     end else if (!same_x) begin
       to_write = 1'b0;
@@ -307,15 +420,19 @@ module gv_sched_classify
       write_x = stage4_x1_q;
       write_y = stage4_y1_q;
     end
-    to_slot = !to_write;
+    if (!stage4_pair_q) to_slot = !to_write;
   end
 
   // OUTPUT QUEUES
   logic write_push, write_ready, write_valid;
   logic slot_push, slot_fifo_ready, slot_fifo_valid;
+  logic free_push, free_fifo_ready, free_fifo_valid;
+  logic is_double;
 
   assign write_push = stage4_valid_q && to_write && !clear_i;
   assign slot_push  = stage4_valid_q && to_slot && !clear_i;
+  assign free_push  = stage4_valid_q && to_free && !clear_i;
+  assign is_double  = (kind == OP_DBL_BUCKET) || (kind == OP_DBL_PAIR);
 
   gv_fifo #(
       .WIDTH(1 + BUCKET_ADDR_BITS + 2 * FE),
@@ -336,7 +453,7 @@ module gv_sched_classify
   assign bwr_valid_o = write_valid && !clear_i;
 
   gv_fifo #(
-      .WIDTH(2 + BUCKET_ADDR_BITS + 5 * FE),
+      .WIDTH(2 + BUCKET_ADDR_BITS + STORE_ADDR_BITS + 5 * FE),
       .DEPTH(SLOT_DEPTH)
   ) u_slot_fifo (
       .clk_i(clk_i),
@@ -347,7 +464,8 @@ module gv_sched_classify
       .in_data_i({
         kind,
         stage4_bucket_q,
-        (kind == OP_DBL_BUCKET) ? stage4_double_q : stage4_dx_q,
+        stage4_entry_q,
+        is_double ? stage4_double_q : stage4_dx_q,
         stage4_y2_q,
         stage4_x2_q,
         stage4_y1_q,
@@ -356,12 +474,37 @@ module gv_sched_classify
       .out_valid_o(slot_fifo_valid),
       .out_ready_i(slot_ready_i && !clear_i),
       .out_data_o({
-        slot_kind_o, slot_bucket_o, slot_den_o, slot_y2_o, slot_x2_o, slot_y1_o, slot_x1_o
+        slot_kind_o,
+        slot_bucket_o,
+        slot_entry_o,
+        slot_den_o,
+        slot_y2_o,
+        slot_x2_o,
+        slot_y1_o,
+        slot_x1_o
       }),
       .count_o(slot_count)
   );
 
   assign slot_valid_o = slot_fifo_valid && !clear_i;
+
+  gv_fifo #(
+      .WIDTH(STORE_ADDR_BITS),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (free_push),
+      .in_ready_o (free_fifo_ready),
+      .in_data_i  (stage4_entry_q),
+      .out_valid_o(free_fifo_valid),
+      .out_ready_i(free_ready_i && !clear_i),
+      .out_data_o (free_entry_o),
+      .count_o    (free_count)
+  );
+
+  assign free_valid_o = free_fifo_valid && !clear_i;
 
   // WINDOW FAILURE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -373,10 +516,14 @@ module gv_sched_classify
   end
 
   // STATUS
-  assign absorb_o = stage4_valid_q && !clear_i;
-  assign held_o = 4'(queue_count_q) + 4'(stage1_valid_q) + 4'(stage2_live_q) + 4'(stage3_live_q) + 4'(stage4_valid_q);
-  assign quiet_o = (queue_count_q == '0) && (flight_q == '0) && !slot_fifo_valid;
-  assign idle_o = quiet_o && !write_valid;
+  // A pair holds two points until it is classified.
+  assign absorb_o = (stage4_valid_q && !clear_i) ? (stage4_pair_q ? 2'd2 : 2'd1) : 2'd0;
+  assign held_o = 6'(queue_count_q) + 6'(2 * pair_queue_count_o) +
+      6'(stage1_valid_q) + 6'(stage1_valid_q && stage1_pair_q) +
+      6'(stage2_live_q) + 6'(stage2_pair_q) + 6'(stage3_live_q) + 6'(stage3_pair_q) +
+      6'(stage4_valid_q) + 6'(stage4_valid_q && stage4_pair_q);
+  assign quiet_o = (queue_count_q == '0) && (flight_q == '0) && !slot_fifo_valid && !pair_queue_valid;
+  assign idle_o = quiet_o && !write_valid && !free_fifo_valid;
 
   // ASSERTIONS
   `GV_ASSERT(classify_queue_room,
@@ -384,10 +531,13 @@ module gv_sched_classify
   `GV_ASSERT(classify_response_expected, response |-> (queue_count_q != queue_unsent_q))
   `GV_ASSERT(classify_write_room, write_push |-> write_ready)
   `GV_ASSERT(classify_slot_room, slot_push |-> slot_fifo_ready)
+  `GV_ASSERT(classify_free_room, free_push |-> free_fifo_ready)
+  `GV_ASSERT(classify_pair_room, (pair_valid_i && !clear_i) |-> pair_queue_ready)
+  `GV_ASSERT(classify_pair_alone, !(stage1_valid_q && stage1_pair_q && stage1_uncorrectable_q))
   `GV_ASSERT(classify_lanes_aligned,
              (stage3_live_q && !clear_i) |-> (dx_valid && sum_valid && double_valid))
-  `GV_ASSERT(classify_no_zero_den, slot_push |-> ((kind == OP_DBL_BUCKET) ? !(&zero_chunks(
-                                   stage4_double_q)) : !same_x))
+  `GV_ASSERT(classify_no_zero_den, slot_push |-> (is_double ? !(&zero_chunks(stage4_double_q
+                                   )) : !same_x))
   `GV_ASSERT_HANDSHAKE(classify_brd, brd_valid_o, brd_ready_i, brd_bucket_o, clk_i,
                        rst_ni && !clear_i)
 
