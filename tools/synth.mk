@@ -1,0 +1,50 @@
+# Synthesis and timing with gatesyn for ASAP7 at the slow corner.
+
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_EFFORT ?= medium
+SYNTH_SDC := syn/constraints.sdc
+SYNTH_DEFINES := -define GV_ASAP7_MACROS
+
+SYNTH_UNITS := gv_host gv_ingest gv_recode gv_sched gv_fmul gv_finv gv_padd gv_reduce
+SYNTH_INSTANCES := u_host u_ingest u_recode u_sched u_fmul u_finv u_padd u_reduce
+SYNTH_KEEP := $(addprefix -keep ,$(SYNTH_UNITS))
+
+# BLS12-381 constants for the units whose defaults are placeholders
+SYNTH_CURVE := gv_curve_pkg::BLS12_381
+SYNTH_FIELD := [380:0]
+synth_param = -param '$(1)=$(SYNTH_CURVE)_$(2)$(SYNTH_FIELD)'
+SYNTH_PARAMS_gv_finv := $(call synth_param,P_MOD,P) $(call synth_param,MONT_ONE,MONT_ONE) \
+	$(call synth_param,MONT_R3,MONT_R3)
+SYNTH_PARAMS_gv_padd := $(call synth_param,P_MOD,P)
+SYNTH_PARAMS_gv_reduce := $(call synth_param,P_MOD,P) $(call synth_param,MONT_ONE,MONT_ONE) \
+	$(call synth_param,B_MONT,B_MONT) $(call synth_param,B3_MONT,B3_MONT)
+
+# SYNTH_RUN(name, top, extra source, options, instances to report)
+define SYNTH_RUN
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "-F $(abspath $(RTL_F))" >$(SYNTH_DIR)/$(1)/sources.f
+	@$(if $(3),echo "$(abspath $(3))" >>$(SYNTH_DIR)/$(1)/sources.f,true)
+	PLATFORM_DIR=$(PLATFORM_DIR) gatesyn tools/synth.tcl -top $(2) -out $(SYNTH_DIR)/$(1) \
+	  -f $(SYNTH_DIR)/$(1)/sources.f -sdc $(SYNTH_SDC) $(SYNTH_DEFINES) $(4) \
+	  -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) >$(SYNTH_DIR)/$(1)/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$(1)/synth.log; exit 1; }
+	tools/synth_report.sh $(SYNTH_DIR)/$(1) $(SYNTH_DIR)/$(1)/synth.log $(5)
+endef
+
+.PHONY: synth synth-f96 synth-units $(addprefix synth-,$(SYNTH_UNITS))
+
+synth:
+	$(call SYNTH_RUN,gv_msm,gv_msm,,$(SYNTH_KEEP),$(SYNTH_INSTANCES))
+
+synth-f96:
+	$(call SYNTH_RUN,gv_msm_f96,gv_msm_f96,syn/gv_msm_f96.sv,$(SYNTH_KEEP),$(addprefix u_msm.,$(SYNTH_INSTANCES)))
+
+# Each unit alone, with every module below it kept so that the report
+# names the submodule of each path.
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	$(call SYNTH_RUN,unit/$*,$*,,-keep 'gv_*' $(SYNTH_PARAMS_$*),)

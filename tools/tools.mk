@@ -1,0 +1,6 @@
+# Commands of the team's simulator and synthesis tool, used by the Makefile.
+
+SIM := tools/sim.sh
+
+# ELAB_CHECK(top, file list, extra options)
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -I rtl/include $(3) $(shell tools/flatten_f.sh $(2))
