@@ -1,0 +1,46 @@
+# Build and check targets of the Gavial-MSM engine.
+
+include tools/tools.mk
+include tools/synth.mk
+
+PYTHON ?= python3
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+RTL_F := rtl/gv_msm.f
+LINT_INC := -Irtl/include
+TOP_BUILDS := gv_msm gv_msm_f96
+
+.PHONY: all lint test sweep elab curves-check lint-verilator lint-slang clean
+
+all: lint test elab
+
+# LINT
+lint: curves-check lint-verilator lint-slang
+
+curves-check:
+	$(PYTHON) dv/model/gen_curves.py --check
+
+lint-verilator:
+	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(RTL_F) --top-module gv_msm
+	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(RTL_F) syn/gv_msm_f96.sv --top-module gv_msm_f96
+
+lint-slang:
+	slang -q $(LINT_INC) -F $(RTL_F) --top gv_msm
+	slang -q $(LINT_INC) -F $(RTL_F) syn/gv_msm_f96.sv --top gv_msm_f96
+
+# SIMULATION
+test:
+	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) dv/run_tests.py --suite ci --jobs $(JOBS) --out $(BUILD)/tests
+
+sweep:
+	$(PYTHON) dv/run_tests.py --suite sweep --jobs $(JOBS) --out $(BUILD)/sweep
+
+# SYNTHESIS CHECKS
+elab:
+	$(call ELAB_CHECK,gv_msm,$(RTL_F),)
+	$(call ELAB_CHECK,gv_msm_f96,$(RTL_F),syn/gv_msm_f96.sv)
+
+clean:
+	rm -rf $(BUILD)
