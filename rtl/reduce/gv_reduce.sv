@@ -88,6 +88,14 @@ module gv_reduce
   localparam int BW = (2 * FE + ECC_DATA_BITS - 1) / ECC_DATA_BITS;  // 64-bit words per entry
   localparam int ENTRY_BITS_W = BW * ECC_WORD_BITS;
   localparam int DATA_PAD_BITS = BW * ECC_DATA_BITS;
+  // Occupancy lookup in three steps of at most 64 inputs
+  localparam int OCC_BITS0 = (INDEX_BITS_W < 6) ? INDEX_BITS_W : 6;
+  localparam int OCC_BITS1 = (INDEX_BITS_W - OCC_BITS0 < 6) ? INDEX_BITS_W - OCC_BITS0 : 6;
+  localparam int OCC_BITS2 = INDEX_BITS_W - OCC_BITS0 - OCC_BITS1;
+  localparam int OCC_WORDS1 = BUCKETS >> OCC_BITS0;
+  localparam int OCC_WORDS2 = OCC_WORDS1 >> OCC_BITS1;
+  localparam int ECC_BACKLOG_BITS = 8;
+  localparam int ECC_WORD_COUNT_BITS = $clog2(BW + 1);
 
   // The scrubber is not built yet, so its controls are accepted and unused.
   logic unused_scrub;
@@ -164,7 +172,7 @@ module gv_reduce
   logic [DATA_PAD_BITS-1:0] a_data_q;
   logic [ENTRY_BITS_W-1:0] b_entry;
   logic [BUCKETS-1:0] occupied_q;
-  logic b_occupied_q, c_occupied_q, d_occupied_q, e_occupied_q;
+  logic d_occupied_q, e_occupied_q;
 
   always_ff @(posedge clk_i) begin
     a_data_q <= DATA_PAD_BITS'(grant_data);
@@ -182,8 +190,9 @@ module gv_reduce
   logic ram_req;
   logic [ENTRY_BITS_W-1:0] ram_rdata;
 
-  assign ram_req = b_q.valid && !flush_i &&
-      ((b_q.kind == ACC_SET) || (b_q.kind == ACC_READ && b_occupied_q));
+  // The occupancy bit is known only at stage D, so every read goes to the
+  // RAM and an empty entry's data is dropped at the response.
+  assign ram_req = b_q.valid && !flush_i && ((b_q.kind == ACC_SET) || (b_q.kind == ACC_READ));
 
   gv_ram_1rw #(
       .WIDTH(ENTRY_BITS_W),
@@ -199,11 +208,12 @@ module gv_reduce
 
   // OCCUPANCY
   // Every pass starts with every bucket empty.
+  // The clear is written word by word to keep each constant small.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupied_q <= '0;
+      for (int w = 0; w < OCC_WORDS1; w++) occupied_q[w*(1<<OCC_BITS0)+:(1<<OCC_BITS0)] <= '0;
     end else if (pass_start_i || flush_i) begin
-      occupied_q <= '0;
+      for (int w = 0; w < OCC_WORDS1; w++) occupied_q[w*(1<<OCC_BITS0)+:(1<<OCC_BITS0)] <= '0;
     end else if (b_q.valid && b_q.kind == ACC_SET) begin
       occupied_q[b_q.bucket] <= 1'b1;
     end else if (b_q.valid && b_q.kind == ACC_CLEAR) begin
@@ -234,12 +244,36 @@ module gv_reduce
     end
   end
 
+  // OCCUPANCY LOOKUP
+  // The row is sampled at stage A, as a single-cycle lookup would be.
+  logic [OCC_WORDS1-1:0] occ_level1_q;
+  logic [OCC_WORDS2-1:0] occ_level2_q;
+
   always_ff @(posedge clk_i) begin
-    b_occupied_q <= occupied_q[a_q.bucket];
-    c_occupied_q <= b_occupied_q;
-    d_occupied_q <= c_occupied_q;
-    e_occupied_q <= d_occupied_q;
+    for (int w = 0; w < OCC_WORDS1; w++) begin
+      occ_level1_q[w] <= occupied_q[w*(1<<OCC_BITS0)+int'(a_q.bucket[OCC_BITS0-1:0])];
+    end
   end
+
+  if (OCC_BITS1 > 0) begin : g_occ_level1
+    always_ff @(posedge clk_i) begin
+      for (int v = 0; v < OCC_WORDS2; v++) begin
+        occ_level2_q[v] <= occ_level1_q[v*(1<<OCC_BITS1)+int'(b_q.bucket[OCC_BITS0+:OCC_BITS1])];
+      end
+    end
+  end else begin : g_occ_pass1
+    always_ff @(posedge clk_i) occ_level2_q <= occ_level1_q;
+  end
+
+  if (OCC_BITS2 > 0) begin : g_occ_level2
+    always_ff @(posedge clk_i) begin
+      d_occupied_q <= occ_level2_q[c_q.bucket[OCC_BITS0+OCC_BITS1+:OCC_BITS2]];
+    end
+  end else begin : g_occ_pass2
+    always_ff @(posedge clk_i) d_occupied_q <= occ_level2_q[0];
+  end
+
+  always_ff @(posedge clk_i) e_occupied_q <= d_occupied_q;
 
   // LANDED WRITES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,16 +314,51 @@ module gv_reduce
   end
   assign e_unc = e_occupied_q && (|e_uncorrectable);
 
+  logic [2*FE-1:0] e_point;
+
+  assign e_point = e_occupied_q ? e_data[2*FE-1:0] : '0;
+
   assign brd_rsp_valid_o = e_read && !e_q.to_engine;
   assign brd_rsp_status_o = '{occupied: e_occupied_q, uncorrectable: e_unc};
-  assign brd_rsp_x_o = e_data[FE-1:0];
-  assign brd_rsp_y_o = e_data[2*FE-1:FE];
+  assign brd_rsp_x_o = e_point[FE-1:0];
+  assign brd_rsp_y_o = e_point[2*FE-1:FE];
 
-  assign ecc_corrected_o = e_read && e_occupied_q && (|e_corrected) && !(|e_uncorrectable);
-  assign ecc_uncorrectable_o = e_read && e_unc;
+  // ECC EVENTS
+  // One read can correct several words, and the host counts one event per
+  // cycle, so the words wait in a backlog that pays out one pulse a cycle.
+  // The backlog saturates, which only a storm of upsets can reach.
+  logic [ECC_WORD_COUNT_BITS-1:0] corr_words_q, unc_words_q;
+  logic [ECC_BACKLOG_BITS-1:0] corr_backlog_q, unc_backlog_q;
+
+  function automatic logic [ECC_BACKLOG_BITS-1:0] backlog_next(
+      input logic [ECC_BACKLOG_BITS-1:0] backlog, input logic [ECC_WORD_COUNT_BITS-1:0] words);
+    logic [ECC_BACKLOG_BITS:0] sum;
+    sum = (ECC_BACKLOG_BITS + 1)'(backlog) + (ECC_BACKLOG_BITS + 1)'(words) -
+        (ECC_BACKLOG_BITS + 1)'(backlog != '0);
+    return sum[ECC_BACKLOG_BITS] ? '1 : sum[ECC_BACKLOG_BITS-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_words_q <= '0;
+      unc_words_q <= '0;
+      corr_backlog_q <= '0;
+      unc_backlog_q <= '0;
+    end else begin
+      corr_words_q <= (e_read && e_occupied_q) ? ECC_WORD_COUNT_BITS'($countones(e_corrected)) : '0;
+      unc_words_q <= (e_read && e_occupied_q) ? ECC_WORD_COUNT_BITS'($countones(
+          e_uncorrectable
+      )) : '0;
+      corr_backlog_q <= backlog_next(corr_backlog_q, corr_words_q);
+      unc_backlog_q <= backlog_next(unc_backlog_q, unc_words_q);
+    end
+  end
+
+  assign ecc_corrected_o = (corr_backlog_q != '0);
+  assign ecc_uncorrectable_o = (unc_backlog_q != '0);
 
   // PASS STATE
-  logic reducing_q, fail_q, engine_fail, engine_finish, engine_idle, engine_inf;
+  logic reducing_q, fail_q, engine_fail, engine_perm, engine_finish, engine_idle, engine_inf;
   logic [FE-1:0] engine_x, engine_y;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,7 +371,7 @@ module gv_reduce
     end else begin
       if (accum_done_i) reducing_q <= 1'b1;
       if (engine_finish) reducing_q <= 1'b0;
-      if (sched_fail_i || finv_fail_i || engine_fail || ecc_uncorrectable_o) fail_q <= 1'b1;
+      if (sched_fail_i || finv_fail_i || engine_fail || (e_read && e_unc)) fail_q <= 1'b1;
     end
   end
 
@@ -330,8 +399,8 @@ module gv_reduce
       .fetch_rsp_thread_i       (e_q.thread),
       .fetch_rsp_occupied_i     (e_occupied_q),
       .fetch_rsp_uncorrectable_i(e_unc),
-      .fetch_rsp_x_i            (e_data[FE-1:0]),
-      .fetch_rsp_y_i            (e_data[2*FE-1:FE]),
+      .fetch_rsp_x_i            (e_point[FE-1:0]),
+      .fetch_rsp_y_i            (e_point[2*FE-1:FE]),
       .mul_req_valid_o          (mul_req_valid_o),
       .mul_req_ready_i          (mul_req_ready_i),
       .mul_req_ctrl_o           (mul_req_ctrl_o),
@@ -349,6 +418,7 @@ module gv_reduce
       .sinv_rsp_value_i         (sinv_rsp_value_i),
       .sinv_rsp_zero_i          (sinv_rsp_zero_i),
       .fail_o                   (engine_fail),
+      .perm_o                   (engine_perm),
       .finish_o                 (engine_finish),
       .result_x_o               (engine_x),
       .result_y_o               (engine_y),
@@ -357,7 +427,8 @@ module gv_reduce
   );
 
   // WINDOW RESULT
-  // A failed retry is a permanent fault.
+  // A failed retry is a permanent fault, and so is a conversion that failed
+  // its check twice in a window that was otherwise accepted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_done_o   <= 1'b0;
@@ -366,8 +437,8 @@ module gv_reduce
     end else begin
       win_done_o <= engine_finish && !flush_i;
       if (engine_finish) begin
-        if (!fail_q && !engine_fail) win_status_o <= WIN_OK;
-        else win_status_o <= pass_cfg_i.retry ? WIN_PERM : WIN_FAILED;
+        if (fail_q || engine_fail) win_status_o <= pass_cfg_i.retry ? WIN_PERM : WIN_FAILED;
+        else win_status_o <= engine_perm ? WIN_PERM : WIN_OK;
         result_inf_o <= engine_inf;
       end
     end
@@ -381,7 +452,8 @@ module gv_reduce
   end
 
   assign idle_o = engine_idle && !reducing_q && !a_q.valid && !b_q.valid && !c_q.valid &&
-      !d_q.valid && !e_q.valid;
+      !d_q.valid && !e_q.valid && (corr_words_q == '0) && (unc_words_q == '0) &&
+      (corr_backlog_q == '0) && (unc_backlog_q == '0);
 
   // ASSERTIONS
   `GV_ASSERT_HANDSHAKE(reduce_pwr, pwr_valid_i, pwr_ready_o, {pwr_bucket_i, pwr_x_i, pwr_y_i})

@@ -51,6 +51,7 @@ module gv_reduce_engine
     input  logic                  sinv_rsp_zero_i,
 
     output logic                  fail_o,
+    output logic                  perm_o,
     output logic                  finish_o,
     output logic [FIELD_BITS-1:0] result_x_o,
     output logic [FIELD_BITS-1:0] result_y_o,
@@ -83,24 +84,49 @@ module gv_reduce_engine
   endfunction
 
   // CONTEXTS
-  logic [CONTEXTS-1:0] issue_req, issue_grant, pipe_busy, sent;
+  logic [CONTEXTS-1:0] issue_req, issue_grant, pipe_busy, sent, sent_flag;
   issue_op_t issue_op[CONTEXTS];
   logic [CONTEXTS-1:0] thread_fetch_valid, thread_fetch_ready, thread_rsp_valid;
   logic [BUCKET_BITS-1:0] thread_fetch_bucket[CONTEXTS];
-  logic [CONTEXTS-1:0] thread_done, thread_idle, thread_fail, thread_finish, thread_result_inf;
+  logic [CONTEXTS-1:0] thread_done, thread_idle, thread_fail, thread_perm, thread_finish;
+  logic [CONTEXTS-1:0] thread_result_inf;
   logic [CONTEXTS-1:0] inf_we, inf_value;
   point_ref_t inf_ref[CONTEXTS];
+  point_ref_t dst_ref[CONTEXTS];
+  point_ref_t src_ref[CONTEXTS];
+  logic [3:0] pending_dst[CONTEXTS];
+  logic [3:0] pending_src[CONTEXTS];
+  logic [7:0] pending_temp[CONTEXTS];
   logic [CONTEXTS*2-1:0] inf_q;
   logic [REGS-1:0] pending_q;
-  logic segments_done, sum_done;
+  logic sum_done;
 
   logic wb1_valid_q, wb1_zero;
   res_tag_t wb1_tag_q;
   logic inv_wait_q, inv_out_q, inv_zero_q;
   logic [FE-1:0] inv_q;
 
-  assign segments_done = &thread_done[SEGMENTS-1:0];
   assign sum_done = thread_done[SUM_ID];
+
+  // PENDING BITS BY GROUP
+  // A segment chain names only its own groups. The join and sum contexts
+  // reach any group, through one mux of CONTEXTS * 2 inputs each.
+  logic [3:0] group_pending[CONTEXTS*2];
+
+  always_comb begin
+    for (int g = 0; g < CONTEXTS * 2; g++) group_pending[g] = pending_q[(g/2)*16+(g%2)*4+:4];
+  end
+
+  for (genvar t = 0; t < CONTEXTS; t++) begin : g_pending
+    assign pending_temp[t] = pending_q[t*16+8+:8];
+    if (t < SEGMENTS) begin : g_own
+      assign pending_dst[t] = group_pending[t*2+int'(dst_ref[t].group)];
+      assign pending_src[t] = group_pending[t*2+int'(src_ref[t].group)];
+    end else begin : g_any
+      assign pending_dst[t] = group_pending[int'(dst_ref[t].thread)*2+int'(dst_ref[t].group)];
+      assign pending_src[t] = group_pending[int'(src_ref[t].thread)*2+int'(src_ref[t].group)];
+    end
+  end
 
   for (genvar t = 0; t < CONTEXTS; t++) begin : g_thread
     gv_reduce_thread #(
@@ -121,9 +147,14 @@ module gv_reduce_engine
         .issue_req_o              (issue_req[t]),
         .issue_op_o               (issue_op[t]),
         .issue_grant_i            (issue_grant[t]),
-        .pending_i                (pending_q),
+        .dst_ref_o                (dst_ref[t]),
+        .src_ref_o                (src_ref[t]),
+        .pending_dst_i            (pending_dst[t]),
+        .pending_src_i            (pending_src[t]),
+        .pending_temp_i           (pending_temp[t]),
         .pipe_busy_i              (pipe_busy[t]),
         .sent_i                   (sent[t]),
+        .sent_flag_i              (sent_flag[t]),
         .wb_valid_i               (wb1_valid_q),
         .wb_thread_i              (wb1_tag_q.thread),
         .wb_zflag_i               (wb1_tag_q.zflag),
@@ -140,11 +171,12 @@ module gv_reduce_engine
         .inf_we_o                 (inf_we[t]),
         .inf_ref_o                (inf_ref[t]),
         .inf_value_o              (inf_value[t]),
-        .segments_done_i          (segments_done),
+        .segment_done_i           (thread_done[SEGMENTS-1:0]),
         .sum_done_i               (sum_done),
         .done_o                   (thread_done[t]),
         .idle_o                   (thread_idle[t]),
         .fail_o                   (thread_fail[t]),
+        .perm_o                   (thread_perm[t]),
         .finish_o                 (thread_finish[t]),
         .result_inf_o             (thread_result_inf[t])
     );
@@ -235,7 +267,7 @@ module gv_reduce_engine
       .we_i   (fetch_rsp_valid_i),
       .waddr_i(SEG_ADDR_BITS'(fetch_rsp_thread_i)),
       .wdata_i({fetch_rsp_y_i, fetch_rsp_x_i}),
-      .re_i   (issue_fire),
+      .re_i   (issue_fire && (int'(winner) < SEGMENTS)),
       .raddr_i(bucket_raddr),
       .rdata_o(bucket_rdata)
   );
@@ -347,6 +379,7 @@ module gv_reduce_engine
       pipe_busy[t] = (r_valid_q && (r_thread_q == THREAD_BITS'(t))) ||
           (o_valid_q && (o_thread_q == THREAD_BITS'(t)));
       sent[t] = o_fire && !o_is_sinv && !flush_i && (o_thread_q == THREAD_BITS'(t));
+      sent_flag[t] = sent[t] && (o_op_q.zflag != ZF_NONE);
     end
   end
 
@@ -485,7 +518,12 @@ module gv_reduce_engine
         inv_out_q  <= 1'b0;
         inv_zero_q <= sinv_rsp_zero_i;
       end
-      if (flush_i && !inv_out_q) inv_wait_q <= 1'b0;
+      // gv_finv drops an outstanding single inversion on a flush and never
+      // answers it, so the request is dropped here too.
+      if (flush_i) begin
+        inv_wait_q <= 1'b0;
+        inv_out_q  <= 1'b0;
+      end
     end
   end
 
@@ -542,6 +580,7 @@ module gv_reduce_engine
   end
 
   assign fail_o = |thread_fail;
+  assign perm_o = thread_perm[JOIN_ID];
   assign finish_o = thread_finish[JOIN_ID];
   assign result_inf_o = thread_result_inf[JOIN_ID];
   assign idle_o = (&thread_idle) && (outstanding_q == '0) && !r_valid_q && !o_valid_q &&

@@ -32,16 +32,18 @@ package gv_reduce_pkg;
     return table_out;
   endfunction
 
-  function automatic hsiao_rows_t hsiao_rows();
+  // Rows are the transpose of the finished column table, which keeps the
+  // constant evaluation within the synthesis tool's step limit.
+  function automatic hsiao_rows_t hsiao_rows(input hsiao_columns_t columns);
     hsiao_rows_t table_out;
     for (int i = 0; i < ECC_CHECK_BITS; i++) begin
-      for (int j = 0; j < ECC_DATA_BITS; j++) table_out[i][j] = hsiao_column(j) [i];
+      for (int j = 0; j < ECC_DATA_BITS; j++) table_out[i][j] = columns[j][i];
     end
     return table_out;
   endfunction
 
   localparam hsiao_columns_t HSIAO_COLUMNS = hsiao_columns();
-  localparam hsiao_rows_t HSIAO_ROWS = hsiao_rows();
+  localparam hsiao_rows_t HSIAO_ROWS = hsiao_rows(HSIAO_COLUMNS);
 
   // CONTEXTS AND REGISTERS
   localparam int THREAD_BITS = 6;
@@ -128,7 +130,7 @@ package gv_reduce_pkg;
     operand_e           dst;
     zflag_e             zflag;
     capture_e           cap;
-    logic               wait_all;   // control op waits for every result
+    logic               wait_all;   // control op waits for the zero-flag results
     logic               wait_inv;   // control op waits for the inversion
     cond_e              cond;
     action_e            act_true;
@@ -171,6 +173,7 @@ package gv_reduce_pkg;
   localparam logic [PC_BITS-1:0] PC_MOV = 7'd51;
   localparam logic [PC_BITS-1:0] PC_MOVB = 7'd56;
   localparam logic [PC_BITS-1:0] PC_CONV = 7'd61;
+  localparam logic [PC_BITS-1:0] PC_CHECK = 7'd74;
 
   typedef logic [PC_BITS-1:0] upc_t;
 
@@ -192,9 +195,9 @@ package gv_reduce_pkg;
   endfunction
 
   function automatic uop_t uop_sqr(operand_e dst, operand_e a, fmul_post_e post = POST_PASS,
-                                   operand_e d = OPD_ZERO);
+                                   operand_e d = OPD_ZERO, zflag_e zflag = ZF_NONE);
     uop_t op;
-    op = uop_mul(dst, a, a, post, d);
+    op = uop_mul(dst, a, a, post, d, zflag);
     op.square = 1'b1;
     return op;
   endfunction
@@ -249,24 +252,26 @@ package gv_reduce_pkg;
   function automatic uop_t reduce_uop(input upc_t pc);
     case (pc)
       // D += (BX, BY), mixed XYZZ plus affine
-      7'd0:  return uop_mul(OPD_T0, OPD_BX, OPD_D2, POST_SUB, OPD_D0, ZF_Z0);  // P
-      7'd1:  return uop_mul(OPD_T1, OPD_BX, OPD_D2, POST_ADD, OPD_D0);  // U2 + X1
-      7'd2:  return uop_mul(OPD_T2, OPD_BY, OPD_D3, POST_SUB, OPD_D1, ZF_Z1);  // R
+      // Its first results go to T2, T3 and T6, which the addition before it
+      // writes early, so that it can start while that addition drains.
+      7'd0:  return uop_mul(OPD_T2, OPD_BX, OPD_D2, POST_SUB, OPD_D0, ZF_Z0);  // P
+      7'd1:  return uop_mul(OPD_T3, OPD_BX, OPD_D2, POST_ADD, OPD_D0);  // U2 + X1
+      7'd2:  return uop_mul(OPD_T6, OPD_BY, OPD_D3, POST_SUB, OPD_D1, ZF_Z1);  // R
       7'd3:  return uop_ctl(1'b1, COND_Z0, ACT_JUMP, ACT_NEXT, PC_MADD_EQX);
-      7'd4:  return uop_sqr(OPD_T3, OPD_T0);  // PP
-      7'd5:  return uop_mul(OPD_T0, OPD_T0, OPD_T3);  // PPP
-      7'd6:  return uop_mul(OPD_T4, OPD_D0, OPD_T3);  // Q
-      7'd7:  return uop_mul(OPD_T1, OPD_T1, OPD_T3);  // 2Q + PPP
-      7'd8:  return uop_mul(OPD_D2, OPD_D2, OPD_T3);  // ZZ3
-      7'd9:  return uop_sqr(OPD_D0, OPD_T2, POST_SUB, OPD_T1);  // X3
-      7'd10: return uop_mul(OPD_D3, OPD_D3, OPD_T0);  // ZZZ3
-      7'd11: return uop_mul(OPD_T3, OPD_D1, OPD_T0);  // Y1 * PPP
-      7'd12: return uop_pre(OPD_D1, PRE_SUB, OPD_T4, OPD_D0, OPD_T2, POST_SUB, OPD_T3, 1'b0);
+      7'd4:  return uop_sqr(OPD_T0, OPD_T2);  // PP
+      7'd5:  return uop_mul(OPD_T2, OPD_T2, OPD_T0);  // PPP
+      7'd6:  return uop_mul(OPD_T4, OPD_D0, OPD_T0);  // Q
+      7'd7:  return uop_mul(OPD_T3, OPD_T3, OPD_T0);  // 2Q + PPP
+      7'd8:  return uop_mul(OPD_D2, OPD_D2, OPD_T0);  // ZZ3
+      7'd9:  return uop_sqr(OPD_D0, OPD_T6, POST_SUB, OPD_T3);  // X3
+      7'd10: return uop_mul(OPD_D3, OPD_D3, OPD_T2);  // ZZZ3
+      7'd11: return uop_mul(OPD_T0, OPD_D1, OPD_T2);  // Y1 * PPP
+      7'd12: return uop_pre(OPD_D1, PRE_SUB, OPD_T4, OPD_D0, OPD_T6, POST_SUB, OPD_T0, 1'b0);
       7'd13: return uop_ctl(1'b0, COND_ALWAYS, ACT_END_OK, ACT_END_OK);
       // equal x: double, cancel or fail
       7'd14: return uop_ctl(1'b0, COND_Z1, ACT_JUMP, ACT_NEXT, PC_DBL);
       7'd15: return uop_add(OPD_T5, OPD_D1, OPD_D1);
-      7'd16: return uop_add(OPD_T5, OPD_T5, OPD_T2, 1'b0, ZF_Z1);  // S2 + S1
+      7'd16: return uop_add(OPD_T5, OPD_T5, OPD_T6, 1'b0, ZF_Z1);  // S2 + S1
       7'd17: return uop_ctl(1'b1, COND_Z1, ACT_END_IDENT, ACT_END_FAIL);
 
       // D += S, both XYZZ
@@ -322,11 +327,11 @@ package gv_reduce_pkg;
       7'd60: return uop_ctl(1'b0, COND_ALWAYS, ACT_END_OK, ACT_END_OK);
 
       // affine result of D, ZZ = 0 is the identity
-      7'd61:   return uop_add(OPD_T1, OPD_D2, OPD_ZERO, 1'b0, ZF_Z0);
-      7'd62:   return uop_mul(OPD_T0, OPD_D2, OPD_D3);  // ZZ * ZZZ
-      7'd63:   return uop_mul(OPD_T2, OPD_D0, OPD_D3);  // X * ZZZ
-      7'd64:   return uop_mul(OPD_T3, OPD_D1, OPD_D2);  // Y * ZZ
-      7'd65:   return uop_ctl(1'b1, COND_Z0, ACT_END_IDENT, ACT_NEXT);
+      7'd61: return uop_add(OPD_T1, OPD_D2, OPD_ZERO, 1'b0, ZF_Z0);
+      7'd62: return uop_mul(OPD_T0, OPD_D2, OPD_D3);  // ZZ * ZZZ
+      7'd63: return uop_mul(OPD_T2, OPD_D0, OPD_D3);  // X * ZZZ
+      7'd64: return uop_mul(OPD_T3, OPD_D1, OPD_D2);  // Y * ZZ
+      7'd65: return uop_ctl(1'b1, COND_Z0, ACT_END_IDENT, ACT_NEXT);
       7'd66: begin
         uop_t op;
         op = uop_mul(OPD_ZERO, OPD_T0, OPD_ZERO);
@@ -351,7 +356,21 @@ package gv_reduce_pkg;
         op.cap = CAP_Y;
         return op;
       end
-      7'd70:   return uop_ctl(1'b1, COND_ALWAYS, ACT_END_OK, ACT_END_OK);
+      // affine check y^2 = x^3 + b
+      7'd70: return uop_sqr(OPD_T6, OPD_T4);
+      7'd71: return uop_mul(OPD_T7, OPD_T4, OPD_T6, POST_ADD, OPD_B);
+      7'd72: return uop_sqr(OPD_T0, OPD_T5, POST_SUB, OPD_T7, ZF_Z0);
+      7'd73: return uop_ctl(1'b1, COND_Z0, ACT_END_OK, ACT_END_FAIL);
+
+      // acceptance test of D: ZZ^3 = ZZZ^2 and Y^2 = X^3 + b * ZZ^3
+      7'd74:   return uop_sqr(OPD_T0, OPD_D2);
+      7'd75:   return uop_mul(OPD_T1, OPD_T0, OPD_D2);  // ZZ^3
+      7'd76:   return uop_sqr(OPD_T3, OPD_D0);
+      7'd77:   return uop_sqr(OPD_T2, OPD_D3, POST_SUB, OPD_T1, ZF_Z0);
+      7'd78:   return uop_mul(OPD_T4, OPD_T1, OPD_B);
+      7'd79:   return uop_sqr(OPD_T5, OPD_D1, POST_SUB, OPD_T4);
+      7'd80:   return uop_mul(OPD_T0, OPD_D0, OPD_T3, POST_SUB, OPD_T5, ZF_Z1);
+      7'd81:   return uop_ctl(1'b1, COND_Z0_AND_Z1, ACT_END_OK, ACT_END_FAIL);
       default: return uop_ctl(1'b0, COND_ALWAYS, ACT_END_FAIL, ACT_END_FAIL);
     endcase
   endfunction
@@ -363,7 +382,8 @@ package gv_reduce_pkg;
     PT_DBL,
     PT_MOV,
     PT_MOVB,
-    PT_CONV
+    PT_CONV,
+    PT_CHECK
   } point_op_e;
 
   typedef enum logic [1:0] {
@@ -379,7 +399,8 @@ package gv_reduce_pkg;
       PT_DBL:  return PC_DBL;
       PT_MOV:  return PC_MOV;
       PT_MOVB: return PC_MOVB;
-      default: return PC_CONV;
+      PT_CONV: return PC_CONV;
+      default: return PC_CHECK;
     endcase
   endfunction
 

@@ -8,8 +8,7 @@ module gv_reduce_thread
     parameter int SEGMENTS = 16,
     parameter int SEGMENT_BUCKETS = 256,
     parameter int WINDOW_BITS = 13,
-    parameter int CONTEXTS = SEGMENTS + 2,
-    localparam int REGS = CONTEXTS * 16
+    parameter int CONTEXTS = SEGMENTS + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,14 +19,19 @@ module gv_reduce_thread
     input logic retry_i,
 
     // ISSUE
-    output logic                 issue_req_o,
-    output issue_op_t            issue_op_o,
-    input  logic                 issue_grant_i,
-    input  logic      [REGS-1:0] pending_i,
+    output logic             issue_req_o,
+    output issue_op_t        issue_op_o,
+    input  logic             issue_grant_i,
+    output point_ref_t       dst_ref_o,
+    output point_ref_t       src_ref_o,
+    input  logic       [3:0] pending_dst_i,
+    input  logic       [3:0] pending_src_i,
+    input  logic       [7:0] pending_temp_i,
 
     // RESULT ACCOUNTING
     input logic                     pipe_busy_i,
     input logic                     sent_i,
+    input logic                     sent_flag_i,
     input logic                     wb_valid_i,
     input logic   [THREAD_BITS-1:0] wb_thread_i,
     input zflag_e                   wb_zflag_i,
@@ -51,13 +55,14 @@ module gv_reduce_thread
     output point_ref_t                  inf_ref_o,
     output logic                        inf_value_o,
 
-    input  logic segments_done_i,
-    input  logic sum_done_i,
-    output logic done_o,
-    output logic idle_o,
-    output logic fail_o,
-    output logic finish_o,
-    output logic result_inf_o
+    input  logic [SEGMENTS-1:0] segment_done_i,
+    input  logic                sum_done_i,
+    output logic                done_o,
+    output logic                idle_o,
+    output logic                fail_o,
+    output logic                perm_o,
+    output logic                finish_o,
+    output logic                result_inf_o
 );
 
   `include "gv_assert.svh"
@@ -66,9 +71,9 @@ module gv_reduce_thread
   localparam int KIND_JOIN = 1;
   localparam int KIND_SUM = 2;
   localparam int SUM_ID = SEGMENTS + 1;
-  localparam int SCALE_STEPS = $clog2(SEGMENT_BUCKETS);
   localparam int SEQ_COUNT_BITS = 16;
   localparam int INFLIGHT_BITS = 7;
+  localparam int SEG_INDEX_BITS = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
 
   localparam point_ref_t OWN_G0 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b0};
   localparam point_ref_t OWN_G1 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b1};
@@ -89,23 +94,22 @@ module gv_reduce_thread
     SQ_STAGGER,
     SQ_FETCH,
     SQ_WAIT_BUCKET,
+    SQ_CATCH_UP,
     SQ_ACCUMULATE,
     SQ_NEXT_BUCKET,
-    SQ_WAIT_SEGMENTS,
-    SQ_RUNNING_SUM,
-    SQ_WEIGHTED_SUM,
-    SQ_NEXT_SEGMENT,
-    SQ_SCALE,
-    SQ_WAIT_SUM,
+    SQ_WEIGHT,
+    SQ_WEIGHT_DOUBLE,
+    SQ_SUM_NEXT,
     SQ_CHECKPOINT,
     SQ_CHECKPOINT_COPY,
     SQ_HORNER,
     SQ_HORNER_DOUBLE,
+    SQ_WAIT_SUM,
     SQ_HORNER_ADD,
+    SQ_CHECK_TOTAL,
     SQ_CONVERT,
+    SQ_CONVERT_DONE,
     SQ_DRAIN,
-    SQ_SUM_ADD,
-    SQ_SUM_NEXT,
     SQ_DONE
   } seq_state_e;
 
@@ -114,11 +118,14 @@ module gv_reduce_thread
   point_op_e call_op_q, call_op_d, run_op_q, run_op_d;
   point_ref_t dst_q, dst_d, src_q, src_d;
   logic [SEQ_COUNT_BITS-1:0] count_q, count_d;
+  logic [SEQ_COUNT_BITS-1:0] gap_q, gap_d;  // empty buckets whose A += R is still owed
   logic running_q, running_d;
   upc_t pc_q, pc_d;
   logic z0_q, z1_q;
   logic [INFLIGHT_BITS-1:0] inflight_q;
+  logic [INFLIGHT_BITS-1:0] flag_inflight_q;  // results that set a zero flag
   logic result_inf_q, result_inf_d;
+  logic conv_fail_q, conv_fail_d, conv_redo_q, conv_redo_d, perm_q, perm_d;
 
   uop_t uop;
   logic ctl_go, ctl_true;
@@ -141,8 +148,15 @@ module gv_reduce_thread
     return {THREAD_BITS'(THREAD_ID), 1'b1, low};
   endfunction
 
-  function automatic int flat_index(input logic [ADDR_BITS-1:0] addr);
-    return int'(addr[ADDR_BITS-1:REG_BITS]) * 16 + int'(addr[REG_BITS-1:0]);
+  // Only the registers of the two named groups and of the own temporaries
+  // are ever addressed, so the pending check needs just their 16 bits.
+  function automatic logic operand_pending(input operand_e code, input logic [3:0] dst_pending,
+                                           input logic [3:0] src_pending,
+                                           input logic [7:0] temp_pending);
+    if (code <= OPD_D3) return dst_pending[code[1:0]];
+    if (code <= OPD_S3) return src_pending[code[1:0]];
+    if (code <= OPD_T7) return temp_pending[code[2:0]];
+    return 1'b0;
   endfunction
 
   logic [OPERANDS-1:0] operand_busy;
@@ -167,12 +181,17 @@ module gv_reduce_thread
       issue_op_o.is_reg[i] = operand_is_reg(operand_code[i]);
       issue_op_o.addr[i] = operand_addr(operand_code[i], dst_q, src_q);
       issue_op_o.code[i] = operand_code[i];
-      operand_busy[i] = issue_op_o.is_reg[i] && pending_i[flat_index(issue_op_o.addr[i])];
+      operand_busy[i] =
+          operand_pending(operand_code[i], pending_dst_i, pending_src_i, pending_temp_i);
     end
     issue_op_o.dst_write = (uop.kind == UOP_MUL || uop.kind == UOP_ADD) && operand_is_reg(uop.dst);
     issue_op_o.dst_addr = operand_addr(uop.dst, dst_q, src_q);
-    dst_busy = issue_op_o.dst_write && pending_i[flat_index(issue_op_o.dst_addr)];
+    dst_busy = issue_op_o.dst_write &&
+        operand_pending(uop.dst, pending_dst_i, pending_src_i, pending_temp_i);
   end
+
+  assign dst_ref_o = dst_q;
+  assign src_ref_o = src_q;
 
   assign issue_req_o = running_q && !flush_i && (uop.kind != UOP_CTL) && !(|operand_busy) &&
       !dst_busy && !(uop.kind == UOP_SINV && inv_wait_i);
@@ -180,7 +199,8 @@ module gv_reduce_thread
   // CONTROL MICRO-OPS
   always_comb begin
     ctl_go = running_q && !flush_i && (uop.kind == UOP_CTL) &&
-        (!uop.wait_all || (inflight_q == '0 && !pipe_busy_i)) && (!uop.wait_inv || !inv_wait_i);
+        (!uop.wait_all || (flag_inflight_q == '0 && !pipe_busy_i)) &&
+        (!uop.wait_inv || !inv_wait_i);
     case (uop.cond)
       COND_Z0: ctl_true = z0_q;
       COND_Z1: ctl_true = z1_q;
@@ -214,6 +234,23 @@ module gv_reduce_thread
     end
   end
 
+  // Results return in issue order, so once every flagged result is back
+  // the flags hold the values of the latest ones.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_inflight_q <= '0;
+    end else begin
+      case ({
+        sent_flag_i,
+        wb_valid_i && (wb_thread_i == THREAD_BITS'(THREAD_ID)) && (wb_zflag_i != ZF_NONE)
+      })
+        2'b10:   flag_inflight_q <= flag_inflight_q + 1'b1;
+        2'b01:   flag_inflight_q <= flag_inflight_q - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       z0_q <= 1'b0;
@@ -225,10 +262,11 @@ module gv_reduce_thread
   end
 
   // SEQUENCER
-  logic inf_dst, inf_src;
+  logic inf_dst, inf_src, inf_running_sum;
 
   assign inf_dst = inf_i[int'(dst_q.thread)*2+int'(dst_q.group)];
   assign inf_src = inf_i[int'(src_q.thread)*2+int'(src_q.group)];
+  assign inf_running_sum = inf_i[THREAD_ID*2];
 
   always_comb begin
     state_d = state_q;
@@ -238,9 +276,13 @@ module gv_reduce_thread
     dst_d = dst_q;
     src_d = src_q;
     count_d = count_q;
+    gap_d = gap_q;
     running_d = running_q;
     pc_d = pc_q;
     result_inf_d = result_inf_q;
+    conv_fail_d = conv_fail_q;
+    conv_redo_d = conv_redo_q;
+    perm_d = perm_q;
     inf_we_o = 1'b0;
     inf_ref_o = dst_q;
     inf_value_o = 1'b0;
@@ -260,12 +302,19 @@ module gv_reduce_thread
     case (state_q)
       SQ_IDLE, SQ_DONE: begin
         if (start_i) begin
+          perm_d = 1'b0;
           case (KIND)
             KIND_SEGMENT: begin
               count_d = STAGGER_DELAY;
+              gap_d   = '0;
               state_d = SQ_STAGGER;
             end
-            default: state_d = SQ_WAIT_SEGMENTS;
+            KIND_SUM: begin
+              count_d = SEQ_COUNT_BITS'(1);
+              state_d = SQ_SUM_NEXT;
+            end
+            KIND_JOIN: state_d = SQ_CHECKPOINT;
+            default:   ;
           endcase
         end
       end
@@ -279,15 +328,16 @@ module gv_reduce_thread
             if (inf_src) state_d = return_q;
             else if (inf_dst) run_op_d = PT_MOV;
           end
-          PT_DBL:  if (inf_dst) state_d = return_q;
-          PT_MADD: if (inf_dst) run_op_d = PT_MOVB;
+          PT_DBL:   if (inf_dst) state_d = return_q;
+          PT_MADD:  if (inf_dst) run_op_d = PT_MOVB;
+          PT_CHECK: if (inf_dst) state_d = return_q;
           PT_CONV: begin
             if (inf_dst) begin
               result_inf_d = 1'b1;
               state_d = return_q;
             end
           end
-          default: ;
+          default:  ;
         endcase
         if (state_d == SQ_RUN) begin
           running_d = 1'b1;
@@ -298,17 +348,26 @@ module gv_reduce_thread
       SQ_RUN: begin
         if (op_end) begin
           state_d = return_q;
-          if (run_op_q == PT_CONV) begin
-            result_inf_d = (op_status == PS_IDENT);
-          end else if (op_status != PS_FAIL) begin
-            inf_we_o = 1'b1;
-            inf_value_o = (op_status == PS_IDENT);
-          end
-          fail_o = (op_status == PS_FAIL);
+          case (run_op_q)
+            PT_CONV: begin
+              result_inf_d = (op_status == PS_IDENT);
+              conv_fail_d  = (op_status == PS_FAIL);
+            end
+            PT_CHECK: fail_o = (op_status == PS_FAIL);
+            default: begin
+              inf_we_o = (op_status != PS_FAIL);
+              inf_value_o = (op_status == PS_IDENT);
+              fail_o = (op_status == PS_FAIL);
+            end
+          endcase
         end
       end
 
       // SEGMENT CHAIN
+      // The running sum R is in group 0 and the segment total A in group 1.
+      // A += R is owed for every empty bucket below the top occupied one. It
+      // is paid only when another occupied bucket changes R, and the part
+      // owed at the bottom is folded into the segment weight instead.
       SQ_STAGGER: begin
         if (count_q == '0) begin
           count_d = SEG_TOP;
@@ -324,13 +383,26 @@ module gv_reduce_thread
         if (fetch_rsp_valid_i) begin
           fail_o = fetch_rsp_uncorrectable_i;
           if (fetch_rsp_occupied_i && !fetch_rsp_uncorrectable_i) begin
-            call_op_d = PT_MADD;
-            dst_d = OWN_G0;
-            return_d = SQ_ACCUMULATE;
-            state_d = SQ_CALL;
+            state_d = SQ_CATCH_UP;
           end else begin
-            state_d = SQ_ACCUMULATE;
+            if (!inf_running_sum) gap_d = gap_q + 1'b1;
+            state_d = SQ_NEXT_BUCKET;
           end
+        end
+      end
+
+      SQ_CATCH_UP: begin
+        dst_d   = OWN_G1;
+        src_d   = OWN_G0;
+        state_d = SQ_CALL;
+        if (gap_q == '0) begin
+          call_op_d = PT_MADD;
+          dst_d = OWN_G0;
+          return_d = SQ_ACCUMULATE;
+        end else begin
+          gap_d = gap_q - 1'b1;
+          call_op_d = PT_ADD;
+          return_d = SQ_CATCH_UP;
         end
       end
 
@@ -342,73 +414,58 @@ module gv_reduce_thread
         state_d = SQ_CALL;
       end
 
+      // The bucket index of the segment's bottom is its weight offset.
       SQ_NEXT_BUCKET: begin
         if (count_q == SEG_BOTTOM) begin
-          state_d = SQ_DONE;
+          count_d = SEG_BOTTOM + gap_q;
+          gap_d   = '0;
+          state_d = inf_running_sum ? SQ_DONE : SQ_WEIGHT;
         end else begin
           count_d = count_q - 1'b1;
           state_d = SQ_FETCH;
         end
       end
 
-      // JOIN: U += R_s and V += U from the top segment down
-      SQ_WAIT_SEGMENTS: begin
-        if (segments_done_i) begin
-          count_d = SEQ_COUNT_BITS'(SEGMENTS - 1);
-          state_d = (KIND == KIND_JOIN) ? SQ_RUNNING_SUM : SQ_SUM_NEXT;
-          if (KIND == KIND_SUM) count_d = '0;
-        end
-      end
-
-      SQ_RUNNING_SUM: begin
-        call_op_d = PT_ADD;
-        dst_d = OWN_G0;
-        src_d = '{thread: THREAD_BITS'(count_q), group: 1'b0};
-        return_d = SQ_WEIGHTED_SUM;
-        state_d = SQ_CALL;
-      end
-
-      SQ_WEIGHTED_SUM: begin
-        call_op_d = PT_ADD;
-        dst_d = OWN_G1;
-        src_d = OWN_G0;
-        return_d = SQ_NEXT_SEGMENT;
-        state_d = SQ_CALL;
-      end
-
-      SQ_NEXT_SEGMENT: begin
-        if (count_q == SEQ_COUNT_BITS'(1)) begin
-          count_d = '0;
-          state_d = SQ_SCALE;
-        end else begin
-          count_d = count_q - 1'b1;
-          state_d = SQ_RUNNING_SUM;
-        end
-      end
-
-      SQ_SCALE: begin
-        if (count_q == SEQ_COUNT_BITS'(SCALE_STEPS)) begin
-          state_d = SQ_WAIT_SUM;
-        end else begin
-          count_d = count_q + 1'b1;
-          call_op_d = PT_DBL;
+      // A += count * R, low bit first, doubling R in place
+      SQ_WEIGHT: begin
+        state_d = SQ_WEIGHT_DOUBLE;
+        if (count_q[0]) begin
+          call_op_d = PT_ADD;
           dst_d = OWN_G1;
-          return_d = SQ_SCALE;
+          src_d = OWN_G0;
+          return_d = SQ_WEIGHT_DOUBLE;
           state_d = SQ_CALL;
         end
       end
 
-      SQ_WAIT_SUM: begin
-        if (sum_done_i) begin
+      SQ_WEIGHT_DOUBLE: begin
+        count_d = count_q >> 1;
+        if (count_d == '0) begin
+          state_d = SQ_DONE;
+        end else begin
+          call_op_d = PT_DBL;
+          dst_d = OWN_G0;
+          return_d = SQ_WEIGHT;
+          state_d = SQ_CALL;
+        end
+      end
+
+      // SUM OF SEGMENT TOTALS INTO SEGMENT 0, IN FINISHING ORDER
+      SQ_SUM_NEXT: begin
+        if (count_q == SEQ_COUNT_BITS'(SEGMENTS)) begin
+          state_d = SQ_DONE;
+        end else if (segment_done_i[0] && segment_done_i[count_q[SEG_INDEX_BITS-1:0]]) begin
+          count_d = count_q + 1'b1;
           call_op_d = PT_ADD;
-          dst_d = OWN_G1;
-          src_d = SEG0_G1;
-          return_d = SQ_CHECKPOINT;
+          dst_d = SEG0_G1;
+          src_d = '{thread: THREAD_BITS'(count_q), group: 1'b1};
+          return_d = SQ_SUM_NEXT;
           state_d = SQ_CALL;
         end
       end
 
       // CHECKPOINT AND HORNER STEP
+      // These run beside the segment chains because they need only the total.
       // A copy is an addition into a destination marked as the identity.
       SQ_CHECKPOINT: begin
         inf_we_o = 1'b1;
@@ -432,7 +489,7 @@ module gv_reduce_thread
           inf_we_o = 1'b1;
           inf_value_o = 1'b1;
           inf_ref_o = TOTAL;
-          state_d = SQ_HORNER_ADD;
+          state_d = SQ_WAIT_SUM;
         end else begin
           state_d = SQ_HORNER_DOUBLE;
         end
@@ -440,7 +497,7 @@ module gv_reduce_thread
 
       SQ_HORNER_DOUBLE: begin
         if (count_q == SEQ_COUNT_BITS'(WINDOW_BITS)) begin
-          state_d = SQ_HORNER_ADD;
+          state_d = SQ_WAIT_SUM;
         end else begin
           count_d = count_q + 1'b1;
           call_op_d = PT_DBL;
@@ -450,23 +507,56 @@ module gv_reduce_thread
         end
       end
 
+      // acceptance test of the window sum
+      SQ_WAIT_SUM: begin
+        if (sum_done_i) begin
+          call_op_d = PT_CHECK;
+          dst_d = SEG0_G1;
+          return_d = SQ_HORNER_ADD;
+          state_d = SQ_CALL;
+        end
+      end
+
       SQ_HORNER_ADD: begin
         call_op_d = PT_ADD;
         dst_d = TOTAL;
-        src_d = OWN_G1;
+        src_d = SEG0_G1;
+        return_d = SQ_CHECK_TOTAL;
+        state_d = SQ_CALL;
+      end
+
+      SQ_CHECK_TOTAL: begin
+        call_op_d = PT_CHECK;
+        dst_d = TOTAL;
         return_d = SQ_CONVERT;
         state_d = SQ_CALL;
       end
 
       SQ_CONVERT: begin
         result_inf_d = 1'b0;
+        conv_fail_d  = 1'b0;
+        conv_redo_d  = 1'b0;
         if (convert_i) begin
           call_op_d = PT_CONV;
           dst_d = TOTAL;
-          return_d = SQ_DRAIN;
+          return_d = SQ_CONVERT_DONE;
           state_d = SQ_CALL;
         end else begin
           state_d = SQ_DRAIN;
+        end
+      end
+
+      // A conversion that fails its check is redone once, and a second
+      // failure is a permanent fault whatever the window's own status.
+      SQ_CONVERT_DONE: begin
+        state_d = SQ_DRAIN;
+        if (conv_fail_q && !conv_redo_q) begin
+          conv_fail_d = 1'b0;
+          conv_redo_d = 1'b1;
+          call_op_d = PT_CONV;
+          state_d = SQ_CALL;
+        end else if (conv_fail_q) begin
+          perm_d = 1'b1;
         end
       end
 
@@ -477,30 +567,13 @@ module gv_reduce_thread
         end
       end
 
-      // SUM OF SEGMENT TOTALS INTO SEGMENT 0
-      SQ_SUM_NEXT: begin
-        if (count_q == SEQ_COUNT_BITS'(SEGMENTS - 1)) begin
-          state_d = SQ_DONE;
-        end else begin
-          count_d = count_q + 1'b1;
-          state_d = SQ_SUM_ADD;
-        end
-      end
-
-      SQ_SUM_ADD: begin
-        call_op_d = PT_ADD;
-        dst_d = SEG0_G1;
-        src_d = '{thread: THREAD_BITS'(count_q), group: 1'b1};
-        return_d = SQ_SUM_NEXT;
-        state_d = SQ_CALL;
-      end
-
       default: state_d = SQ_IDLE;
     endcase
 
     if (flush_i) begin
       state_d = SQ_IDLE;
       running_d = 1'b0;
+      perm_d = 1'b0;
       inf_we_o = 1'b0;
       fail_o = 1'b0;
       finish_o = 1'b0;
@@ -513,12 +586,16 @@ module gv_reduce_thread
       return_q <= SQ_IDLE;
       call_op_q <= PT_ADD;
       run_op_q <= PT_ADD;
-      dst_q <= '0;
-      src_q <= '0;
+      dst_q <= OWN_G0;
+      src_q <= OWN_G0;
       count_q <= '0;
+      gap_q <= '0;
       running_q <= 1'b0;
       pc_q <= '0;
       result_inf_q <= 1'b0;
+      conv_fail_q <= 1'b0;
+      conv_redo_q <= 1'b0;
+      perm_q <= 1'b0;
     end else begin
       state_q <= state_d;
       return_q <= return_d;
@@ -527,9 +604,13 @@ module gv_reduce_thread
       dst_q <= dst_d;
       src_q <= src_d;
       count_q <= count_d;
+      gap_q <= gap_d;
       running_q <= running_d;
       pc_q <= pc_d;
       result_inf_q <= result_inf_d;
+      conv_fail_q <= conv_fail_d;
+      conv_redo_q <= conv_redo_d;
+      perm_q <= perm_d;
     end
   end
 
@@ -539,10 +620,14 @@ module gv_reduce_thread
   assign idle_o = (state_q == SQ_IDLE || state_q == SQ_DONE) && !running_q && (inflight_q == '0) &&
       !pipe_busy_i;
   assign result_inf_o = result_inf_q;
+  assign perm_o = perm_q;
 
   `GV_ASSERT(thread_grant_requested, issue_grant_i |-> issue_req_o)
   `GV_ASSERT(thread_inflight_bound, inflight_q != '1)
-  if (KIND != KIND_SEGMENT) begin : g_no_fetch
+  if (KIND == KIND_SEGMENT) begin : g_own_groups
+    `GV_ASSERT(thread_own_dst, dst_q.thread == THREAD_BITS'(THREAD_ID) || !running_q)
+    `GV_ASSERT(thread_own_src, src_q.thread == THREAD_BITS'(THREAD_ID) || !running_q)
+  end else begin : g_no_fetch
     `GV_ASSERT(thread_fetch_only_segments, !fetch_valid_o)
   end
   `GV_ASSERT_HANDSHAKE(thread_fetch, fetch_valid_o, fetch_ready_i, fetch_bucket_o)
