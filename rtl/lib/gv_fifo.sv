@@ -20,7 +20,8 @@ module gv_fifo
 
 `include "gv_assert.svh"
 
-  logic [WIDTH-1:0] store_q[DEPTH];
+  // Entries are a register bank, not a memory, because FIFOs stay shallow
+  logic [DEPTH-1:0][WIDTH-1:0] store_q;
   logic [PTR_BITS-1:0] rd_ptr_q, wr_ptr_q;
   logic [CNT_BITS-1:0] count_q;
   logic push, pop;
