@@ -53,6 +53,6 @@ args=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module "$
 for list in "${filelists[@]}"; do args+=(-F "$list"); done
 for define in "${defines[@]}"; do args+=("+define+$define"); done
 verilator "${args[@]}" >"$build/verilator_build.log" 2>&1 || { tail -40 "$build/verilator_build.log" >&2; exit 1; }
-run=("$build/obj/V$top" "+verilator+seed+$seed" "+verilator+rand+reset+2")
+run=("$build/obj/V$top" "+verilator+seed+$seed" "+verilator+rand+reset+2" "+verilator+error+limit+1000")
 [ "$coverage" = 1 ] && run+=("+verilator+coverage+file+$build/coverage.dat")
 exec "${run[@]}" "${plusargs[@]}"
