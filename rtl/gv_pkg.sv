@@ -75,7 +75,7 @@ package gv_pkg;
   // Fixed result latency of gv_fmul, lanes included. Clients size their
   // result reservations and interleaving from it.
   function automatic int fmul_latency(input int field_bits);
-    return container_bits(field_bits) / 16 + 12;
+    return container_bits(field_bits) / 16 + 9;
   endfunction
 
   // JOB STATUS AND REASON CODES
