@@ -1,4 +1,4 @@
-// Point and scalar fetch, landing storage and element assembly.
+// Point and scalar fetch, landing storage, input checks and in-order element release.
 module gv_ingest
   import gv_pkg::*;
 #(
@@ -37,6 +37,7 @@ module gv_ingest
     input  logic                               mul_res_valid_i,
     input  logic       [    FMUL_TAG_BITS-1:0] mul_res_tag_i,
     input  logic       [       FIELD_BITS-1:0] mul_res_data_i,
+    output logic                               curve_recheck_o,
     output logic                               idle_o
 );
 
@@ -54,7 +55,7 @@ module gv_ingest
   logic [LAND_COUNT_BITS-1:0] free_slots;
   logic reserve_valid;
   logic [GROUP_BITS-1:0] reserve_count;
-  logic stopped, fetch_idle;
+  logic stopped, check_stopped, curve_stop, fetch_idle;
 
   gv_ingest_fetch #(
       .POINT_BEATS(PB),
@@ -111,7 +112,10 @@ module gv_ingest
   logic read_last_q;
   logic check_busy;
 
-  assign advance = !elem_valid_o || elem_ready_i;
+  logic check_valid, curve_ready;
+
+  assign stopped = check_stopped || curve_stop;
+  assign advance = !check_valid || curve_ready;
   assign read_element = advance && available && !stopped && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,7 +150,14 @@ module gv_ingest
     if (read_element) stage1_index_q <= read_index_q;
   end
 
-  // CHECKS AND OUTPUT
+  // CHECKS
+  elem_meta_t check_meta;
+  logic [FIELD_BITS-1:0] check_x, check_y;
+  logic [SCALAR_FIELD_BITS-1:0] check_scalar;
+  logic check_bad;
+  reason_e check_reason;
+  logic curve_busy;
+
   gv_ingest_check #(
       .FIELD_BITS (FIELD_BITS),
       .POINT_BEATS(PB),
@@ -164,32 +175,63 @@ module gv_ingest
       .in_point_i    (land_point),
       .in_scalar_i   (land_scalar),
       .in_bus_error_i(land_bus_error),
-      .out_valid_o   (elem_valid_o),
-      .out_meta_o    (elem_meta_o),
-      .out_x_o       (elem_x_o),
-      .out_y_o       (elem_y_o),
-      .out_scalar_o  (elem_scalar_o),
+      .out_valid_o   (check_valid),
+      .out_meta_o    (check_meta),
+      .out_x_o       (check_x),
+      .out_y_o       (check_y),
+      .out_scalar_o  (check_scalar),
+      .out_bad_o     (check_bad),
+      .out_reason_o  (check_reason),
       .busy_o        (check_busy),
-      .stopped_o     (stopped),
-      .bad_valid_o   (bad_valid_o),
-      .bad_reason_o  (bad_reason_o),
-      .bad_index_o   (bad_index_o)
+      .stopped_o     (check_stopped)
   );
 
-  // ON-CURVE CHECK PORT
-  // The on-curve check is not built yet, and this client never requests.
-  assign mul_req_valid_o = 1'b0;
-  assign mul_req_ctrl_o = '0;
-  assign mul_req_a_o = '0;
-  assign mul_req_b_o = '0;
-  assign mul_req_c_o = '0;
-  assign mul_req_d_o = '0;
+  // ON-CURVE CHECK AND IN-ORDER RELEASE
+  gv_ingest_curve #(
+      .FIELD_BITS(FIELD_BITS),
+      .B_MONT    (B_MONT)
+  ) u_curve (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .pass_start_i   (pass_start_i),
+      .check_curve_i  (pass_cfg_i.check_curve),
+      .in_valid_i     (check_valid),
+      .in_ready_o     (curve_ready),
+      .in_meta_i      (check_meta),
+      .in_x_i         (check_x),
+      .in_y_i         (check_y),
+      .in_scalar_i    (check_scalar),
+      .in_bad_i       (check_bad),
+      .in_reason_i    (check_reason),
+      .out_valid_o    (elem_valid_o),
+      .out_ready_i    (elem_ready_i),
+      .out_meta_o     (elem_meta_o),
+      .out_x_o        (elem_x_o),
+      .out_y_o        (elem_y_o),
+      .out_scalar_o   (elem_scalar_o),
+      .bad_valid_o    (bad_valid_o),
+      .bad_reason_o   (bad_reason_o),
+      .bad_index_o    (bad_index_o),
+      .stop_o         (curve_stop),
+      .recheck_o      (curve_recheck_o),
+      .mul_req_valid_o(mul_req_valid_o),
+      .mul_req_ready_i(mul_req_ready_i),
+      .mul_req_ctrl_o (mul_req_ctrl_o),
+      .mul_req_a_o    (mul_req_a_o),
+      .mul_req_b_o    (mul_req_b_o),
+      .mul_req_c_o    (mul_req_c_o),
+      .mul_req_d_o    (mul_req_d_o),
+      .mul_res_valid_i(mul_res_valid_i),
+      .mul_res_tag_i  (mul_res_tag_i),
+      .mul_res_data_i (mul_res_data_i),
+      .busy_o         (curve_busy)
+  );
 
-  logic unused_curve;
-  assign unused_curve = ^{mul_req_ready_i, mul_res_valid_i, mul_res_tag_i, mul_res_data_i, B_MONT,
-                          SCALAR_BITS};
+  logic unused_scalar_bits;
+  assign unused_scalar_bits = ^SCALAR_BITS;
 
-  assign idle_o = fetch_idle && land_empty && !read_valid_q && !check_busy;
+  assign idle_o = fetch_idle && land_empty && !read_valid_q && !check_busy && !curve_busy;
 
   // ASSERTIONS
   logic [INDEX_BITS-1:0] next_out_index_q;

@@ -23,11 +23,10 @@ module gv_ingest_check
     output logic       [               FIELD_BITS-1:0] out_x_o,
     output logic       [               FIELD_BITS-1:0] out_y_o,
     output logic       [        SCALAR_FIELD_BITS-1:0] out_scalar_o,
+    output logic                                       out_bad_o,
+    output reason_e                                    out_reason_o,
     output logic                                       busy_o,
-    output logic                                       stopped_o,
-    output logic                                       bad_valid_o,
-    output reason_e                                    bad_reason_o,
-    output logic       [               INDEX_BITS-1:0] bad_index_o
+    output logic                                       stopped_o
 );
 
   `include "gv_assert.svh"
@@ -142,12 +141,14 @@ module gv_ingest_check
     end else if (flush_i) begin
       stage3_valid_q <= 1'b0;
     end else if (advance_i) begin
-      stage3_valid_q <= stage2_valid_q && !bad2 && !stopped_q;
+      stage3_valid_q <= stage2_valid_q && !stopped_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance_i && stage2_valid_q) begin
+      out_bad_o <= bad2;
+      out_reason_o <= reason2;
       out_meta_o.index <= index2_q;
       out_meta_o.infinity <= infinity2_q;
       out_meta_o.last <= last2_q;
@@ -159,28 +160,16 @@ module gv_ingest_check
 
   assign out_valid_o = stage3_valid_q;
 
-  // FIRST BAD ELEMENT
-  // Every check here runs in index order, so the first failure to reach
-  // this stage belongs to the lowest bad element. Reading stops there and
-  // the host flushes the pass.
+  // STOP AT A BAD ELEMENT
+  // The bad element goes on with its reason, so that the hold buffer can
+  // report it once every lower element has passed the on-curve check.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stopped_q <= 1'b0;
-      bad_valid_o <= 1'b0;
-      bad_reason_o <= RSN_NONE;
-      bad_index_o <= '0;
     end else if (flush_i || pass_start_i) begin
       stopped_q <= 1'b0;
-      bad_valid_o <= 1'b0;
-      bad_reason_o <= RSN_NONE;
-      bad_index_o <= '0;
-    end else begin
-      bad_valid_o <= found_bad;
-      if (found_bad) begin
-        stopped_q <= 1'b1;
-        bad_reason_o <= reason2;
-        bad_index_o <= index2_q;
-      end
+    end else if (found_bad) begin
+      stopped_q <= 1'b1;
     end
   end
 
@@ -188,9 +177,9 @@ module gv_ingest_check
   assign busy_o = stage2_valid_q || stage3_valid_q;
 
   // ASSERTIONS
-  `GV_ASSERT(check_single_report, bad_valid_o |=> !bad_valid_o)
-  `GV_ASSERT(check_stop_on_report, bad_valid_o |-> stopped_q)
-  `GV_ASSERT(check_nothing_after_stop, stopped_q |-> !out_valid_o && !stage2_valid_q)
-  `GV_ASSERT_KNOWN(check_reason_known, bad_reason_o)
+  `GV_ASSERT(check_nothing_after_stop, stopped_q |-> !stage2_valid_q)
+  `GV_ASSERT(check_bad_last, (stopped_q && out_valid_o) |-> out_bad_o)
+  `GV_ASSERT(check_stop_on_bad, (out_valid_o && out_bad_o) |-> stopped_q)
+  `GV_ASSERT(check_reason_known, out_valid_o |-> !$isunknown(out_reason_o))
 
 endmodule
