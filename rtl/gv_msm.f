@@ -16,6 +16,7 @@ host/gv_host.sv
 ingest/gv_ingest_fetch.sv
 ingest/gv_ingest_land.sv
 ingest/gv_ingest_check.sv
+ingest/gv_ingest_curve.sv
 ingest/gv_ingest.sv
 recode/gv_recode.sv
 sched/gv_sched_queue.sv
