@@ -53,6 +53,8 @@ def sim_command(case, path, work, simulator):
             cmd += ["--define", define]
         for plusarg in case.get("plusargs", []):
             cmd += ["--plusarg", plusarg]
+        if case.get("rand_init"):
+            cmd += ["--rand-init", case["rand_init"]]
         return cmd
     build = case["build"]
     cmd += ["--top", "tb_gv_msm", "-f", str(ROOT / "dv" / "tb" / "tb.f"),
