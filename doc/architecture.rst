@@ -89,9 +89,10 @@ Pass control
        only while every unit reports idle
    * - ``flush``
      - host, every unit
-     - level. While it is high every unit drops the work of the pass, takes
-       no input and drives no valid. The host holds it until every unit
-       reports idle
+     - level. While it is high every unit drops the work of the pass and
+       takes no new input. A multiplier request that was already offered
+       stays until it is accepted, and its result is dropped. The host holds
+       the flush until every unit reports idle
    * - ``*_idle``
      - every unit, host
      - the unit holds no work of the pass and has no request or result in
@@ -166,7 +167,11 @@ zero-padded to ``64 * BW`` bits with ``BW = ceil(2 * FE / 64)``, and 64-bit word
 ``k`` of it is stored with its eight Hsiao check bits as bits
 ``72k + 71 : 72k`` of the entry, check bits on top. ``u_reduce.occupied_q``
 holds one occupancy bit per bucket. Both are observation points of the
-testbench, as is the ``accum_done`` net of ``gv_msm``.
+testbench, as is the ``accum_done`` net of ``gv_msm``. The testbench injects
+bucket upsets by flipping bits of ``u_reduce.u_bucket_ram.mem`` (data or
+check bits), and multiplier upsets by forcing ``u_fmul.res_data_o`` for one
+cycle while a bit of ``u_fmul.res_valid_o`` is high. The RTL has no injection
+port.
 
 Batches
 -------
@@ -244,7 +249,8 @@ Single inversions
 
 ``sinv_req`` (reduce to finv) is valid/ready with one value in Montgomery form,
 and at most one is outstanding. ``sinv_rsp`` has no ready and returns its
-Montgomery inverse, or ``zero`` set when the value was zero.
+Montgomery inverse, or ``zero`` set when the value was zero. A flush drops an
+outstanding request with no response.
 
 Counters and scrubbing
 ----------------------
