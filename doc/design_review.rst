@@ -1,0 +1,97 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. Each worked concrete cases through it: operations
+that meet on the same state, full queues, errors and resets in mid-operation,
+and the budgets. The table keeps every finding, its fix and what covers it
+now. Test names are cases in ``dv/tests/cases`` unless another place is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A bucket was marked pending only after its read and classification, and
+       only for an addition. Point 1 finds bucket B empty, point 2 arrives four
+       cycles later and also finds it empty and overwrites point 1. A release
+       followed by a re-entry could also read B before its write-back landed.
+       A point is lost and the sum stays on the curve.
+     - blocker
+     - The busy bit is set in the lookup cycle for every outcome and cleared
+       only when gv_reduce reports the bucket's write as landed. The pass ends
+       only after every write has landed.
+     - pp_back_to_back, same_bucket_all, rate_same_bucket_bls (sweep), the
+       bucket check after every accumulation in every case, and the
+       scheduler's assertion that no bucket is read with a write in flight
+   * - DR2
+     - A release and a park of the same bucket race in the parking slot: Q
+       sees B busy, B's write lands and finds nothing parked, then Q is parked
+       with nothing in flight and the pass hangs. Other orders add a point
+       twice or overwrite a parked point.
+     - major
+     - Busy bit and parking slot live in one bucket table. Lookups, parks,
+       pairs and releases pass through one table stage in order, with
+       forwarding.
+     - same_bucket_all, pp_back_to_back, the scheduler's claim and
+       conservation assertions in every case. The SymbiYosys proof is not
+       yet in the project.
+   * - DR3
+     - A total equal to the identity sends ZZ*ZZZ = 0 to the inverter, fails
+       the conversion twice and ends valid input as a permanent fault.
+     - major
+     - A total with ZZ = 0 is written as the infinity encoding with no
+       inversion, and the result check accepts exactly that encoding.
+     - identity_zero_scalars, identity_all_infinity, identity_neg_pairs,
+       identity_zero_digit_range, count_0
+   * - DR4
+     - A pair addition of P and P, or of P and -P, was not classified. Its
+       zero denominator reaches the inverter, or the identity re-enters and
+       its entry is never freed.
+     - major
+     - Pairs are classified like bucket additions. Equal points double,
+       opposite points cancel, both entries are freed and nothing re-enters.
+     - pp_bucket_path, pp_back_to_back, identity_neg_pairs, the assertions
+       that no identity enters a batch and that no zero reaches the
+       inverter
+   * - DR5
+     - In the XYZZ reduction an upset in S2 at a step that should double makes
+       S2 - S1 nonzero, the sequence goes to the identity, and the wrong sum
+       stays on the curve. An upset in a bucket's y makes an incoming P = B
+       look like a cancellation.
+     - major
+     - Equal x doubles only if the y values are equal and cancels only if they
+       sum to zero. Any other case marks the window failed, and the window is
+       retried.
+     - top-level upset cases are not yet in the suite
+   * - DR6
+     - The landing storage had room for only the 16 bursts in flight, so the
+       group being assembled left 12 in flight. On single-port macros it also
+       needed 8 accesses per element.
+     - major
+     - 24 bursts of landing storage, freed element by element, one 1R1W RAM
+       per point beat and one for scalars, so that a beat is written every
+       cycle while elements are read out.
+     - rate_uniform_bls prints the peak reads in flight (24)
+   * - DR7
+     - The upset campaign and the 2^14-point measurements had no run-time
+       budget. 1,000 two-window trials at 381 bits take hours in one process.
+     - major
+     - A trial is one window pass of a 2^14-point job. ``make upsets`` runs the
+       full campaign sharded on every core, outside the per-landing CI, and
+       ``make test`` runs a fixed 20-trial slice.
+     - not yet built
+   * - DR8
+     - The inverter bound of 1,536 cycles is looser than three batch contexts
+       allow. Close-to-retire then exceeds 3,100 cycles and the uniform rate
+       falls under 0.15 near the 2,000-cycle ceiling.
+     - minor
+     - A design limit of 1,300 cycles per inversion at 381 bits, with 2,000
+       kept as the requirement's ceiling.
+     - unit_finv_bls_b16 and unit_finv_bls_b256 (1,170 cycles per single
+       inversion, 1,134 in the inverter core), rate_uniform_bls
