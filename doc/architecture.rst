@@ -252,6 +252,60 @@ and at most one is outstanding. ``sinv_rsp`` has no ready and returns its
 Montgomery inverse, or ``zero`` set when the value was zero. A flush drops an
 outstanding request with no response.
 
+Memories
+--------
+
+Every RAM sits behind ``gv_ram_1rw`` or ``gv_ram_1r1w``. Arrays of more than
+4,096 bits map to ASAP7 fakeram (1RW) or fakeregfile (1R1W) tiles in the
+layout build (define ``GV_ASAP7_MACROS``) and stay behavioral arrays in
+simulation. The sizes below are at 381 bits with 13-bit windows and batches
+of 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - memory
+     - size
+     - accesses per cycle
+   * - gv_ingest
+     - landing storage, one RAM for scalars and one per point beat
+     - 96 element slots (24 bursts, 12 KB)
+     - at most one beat write and one element read per RAM
+   * - gv_ingest
+     - on-curve hold buffer, four RAMs (element, x and y, x^2, y^2 - b)
+     - 20 entries of 1,044, 762, 381 and 381 bits
+     - one write and one read each, the x and y RAM two reads per element
+       plus one per recheck, never more than one per cycle
+   * - gv_sched
+     - collision store, re-entry queue, free list
+     - 800 entries of 762 bits, 800 of 23 bits, 800 of 10 bits
+     - one write and one read each
+   * - gv_sched
+     - parking slots
+     - 4,096 entries of 11 bits
+     - one write and one read
+   * - gv_fmul
+     - post-lane operand delay line
+     - 32 entries of 407 bits
+     - one write and one read every cycle
+   * - gv_finv
+     - prefix products and denominators, per batch context
+     - 3 x 2 RAMs of 256 x 381 bits
+     - one write and one read each
+   * - gv_padd
+     - operand store, sum store, slot state
+     - 768 x 1,171 bits, 768 x 381 bits, six small RAMs of 58 entries
+     - one write and one read each
+   * - gv_reduce
+     - bucket memory
+     - 4,096 entries of 864 bits (12 SEC-DED words)
+     - one access per cycle, about 0.45 on average during accumulation
+   * - gv_reduce
+     - chain registers
+     - 4 x 288 x 381 bits
+     - one write and one read each
+
 Counters and scrubbing
 ----------------------
 
