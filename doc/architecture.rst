@@ -209,7 +209,10 @@ it.
        inverse of the batch
    * - ``pair``
      - padd, sched
-     - the result of a pair addition for the collision entry that it names
+     - the result of a pair addition for the collision entry that it names.
+       The scheduler writes it into that entry and looks it up again for the
+       bucket. Its ready can drop for a few cycles while the table stage
+       parks or releases a point
    * - ``batch_free``
      - padd, sched
      - no ready, one-cycle pulse. Every slot of the batch has retired (its
@@ -222,6 +225,33 @@ it.
      - sched, finv to reduce
      - one-cycle pulse that marks the pass's window failed (an impossible
        classification, a zero at the inverter)
+
+Collisions
+----------
+
+A point whose bucket is busy is parked in the bucket's parking slot, in an
+entry of the collision store. A second point for the same busy bucket is not
+held back: it forms a pair addition with the parked point, which empties the
+parking slot in the same table stage. The pair is classified like a bucket
+addition (equal points double, opposite points cancel and free the entry,
+equal x with any other y marks the window failed), and its result comes back
+on ``pair`` into the parked point's entry and is looked up again. When a
+bucket's write lands and a point is parked, that point moves to the re-entry
+queue. Re-entries and pair results go ahead of fresh points. Only a fresh
+point that must be parked needs a free entry, and the store holds
+``3 * BATCH_MAX + 32`` entries.
+
+Reduction
+---------
+
+Segment ``s`` of ``S = 16`` covers buckets ``s*L`` to ``s*L + L - 1`` with
+``L = BUCKETS / S``. Its running sum ``R_s`` takes the buckets from the top of
+the segment down (mixed XYZZ additions) and its total ``A_s`` adds ``R_s``
+after each occupied bucket. The weight that is still owed below the lowest
+occupied bucket is applied to ``R_s`` by doubling, so each segment yields
+``sum over its buckets of (b + 1) * B_b`` and the window sum is the sum of the
+segment totals. Bucket reads of an empty bucket return zero data. ECC events
+are counted per corrected or uncorrectable word.
 
 Multiplier
 ----------
