@@ -101,7 +101,7 @@ module gv_finv
   logic [BATCH_CTX-1:0][BATCH_ID_BITS-1:0] ctx_batch_q;
   logic [BATCH_CTX-1:0][SLOT_COUNT_BITS-1:0] ctx_count_q;
   logic [BATCH_CTX-1:0][LANE_BITS-1:0] ctx_lane_q;
-  logic [BATCH_CTX-1:0][SLOT_COUNT_BITS-1:0] fwd_pending_q;  // forward products in flight
+  logic [BATCH_CTX-1:0][SLOT_COUNT_BITS-1:0] fwd_pending_q;  // slots taken whose prefix has not landed
   logic [BATCH_ID_BITS-1:0] fwd_ptr_q, up_ptr_q, down_ptr_q;
 
   function automatic logic [BATCH_ID_BITS-1:0] next_ctx(input logic [BATCH_ID_BITS-1:0] ctx);
@@ -110,6 +110,8 @@ module gv_finv
 
   // Stage handshakes
   logic fwd_slot, fwd_close, fwd_zero, fwd_busy;
+  logic [BATCH_ID_BITS-1:0] fwd_seq_ctx;
+  logic [BATCH_CTX-1:0] ctx_closed;
   logic [SLOT_COUNT_BITS-1:0] fwd_close_count;
   logic [LANE_BITS-1:0] fwd_close_lane;
   logic up_start, up_busy, up_done, up_zero;
@@ -120,13 +122,23 @@ module gv_finv
   logic fwd_res;
   fwd_tag_t fwd_res_tag;
 
+  // Batch ids restart at 0 in every pass, so the context pointers do too.
+  logic clear;
+  assign clear = flush_i || pass_start_i;
+
   logic fwd_ctx_open;
   assign fwd_ctx_open = (ctx_state_q[fwd_ptr_q] == CTX_FREE) || (ctx_state_q[fwd_ptr_q] == CTX_FWD);
 
-  // A closed batch takes the tree once its forward products have landed
-  // and the inverter is free. Batches go ahead of a waiting single inversion.
+  for (genvar ctx = 0; ctx < BATCH_CTX; ctx++) begin : g_closed
+    assign ctx_closed[ctx] = (ctx_state_q[ctx] == CTX_CLOSED);
+  end
+
+  // A closed batch takes the tree once the sequencer has moved on and its
+  // forward products have landed, and the inverter is free. Batches go
+  // ahead of a waiting single inversion.
   assign up_start = !flush_i && (ctx_state_q[up_ptr_q] == CTX_CLOSED) &&
-                    (fwd_pending_q[up_ptr_q] == '0) && !up_busy && !sinv_active_q;
+                    (fwd_seq_ctx != up_ptr_q) && (fwd_pending_q[up_ptr_q] == '0) && !up_busy &&
+                    !sinv_active_q;
   assign down_start = !flush_i && (ctx_state_q[down_ptr_q] == CTX_HELD) && !down_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,7 +151,7 @@ module gv_finv
       fwd_ptr_q <= '0;
       up_ptr_q <= '0;
       down_ptr_q <= '0;
-    end else if (flush_i) begin
+    end else if (clear) begin
       ctx_state_q <= {BATCH_CTX{CTX_FREE}};
       fwd_pending_q <= '0;
       fwd_ptr_q <= '0;
@@ -185,9 +197,9 @@ module gv_finv
   // Per context: one prefix RAM (slot prefixes, lane products, tree nodes,
   // running inverses) and one denominator RAM. Every stage owns a
   // different context, so each port has one user at a time.
-  logic fwd_den_we, fwd_pre_re, up_pre_re, up_pre_we, down_pre_re, down_den_re;
-  logic [BATCH_ID_BITS-1:0] fwd_den_ctx, fwd_pre_ctx;
-  logic [DEN_ADDR_BITS-1:0] fwd_den_addr, down_den_addr;
+  logic fwd_den_we, fwd_den_re, fwd_pre_re, up_pre_re, up_pre_we, down_pre_re, down_den_re;
+  logic [BATCH_ID_BITS-1:0] fwd_den_wctx, fwd_den_rctx, fwd_pre_ctx;
+  logic [DEN_ADDR_BITS-1:0] fwd_den_waddr, fwd_den_raddr, down_den_addr;
   logic [FE-1:0] fwd_den_wdata, up_pre_wdata;
   logic [TAG_ADDR_BITS-1:0] fwd_pre_addr, up_pre_raddr, up_pre_waddr, down_pre_raddr;
   logic [BATCH_CTX-1:0][FE-1:0] pre_rdata, den_rdata;
@@ -202,6 +214,7 @@ module gv_finv
   for (genvar ctx = 0; ctx < BATCH_CTX; ctx++) begin : g_ctx
     logic pre_re, pre_we, den_re, den_we;
     logic [TAG_ADDR_BITS-1:0] pre_raddr, pre_waddr;
+    logic [DEN_ADDR_BITS-1:0] den_raddr;
     logic [FE-1:0] pre_wdata;
 
     always_comb begin
@@ -230,8 +243,11 @@ module gv_finv
       end
     end
 
-    assign den_we = fwd_den_we && fwd_den_ctx == BATCH_ID_BITS'(ctx);
-    assign den_re = down_den_re && down_ctx == BATCH_ID_BITS'(ctx);
+    assign den_we = fwd_den_we && fwd_den_wctx == BATCH_ID_BITS'(ctx);
+    assign den_re = (fwd_den_re && fwd_den_rctx == BATCH_ID_BITS'(ctx)) ||
+                    (down_den_re && down_ctx == BATCH_ID_BITS'(ctx));
+    assign den_raddr = (fwd_den_re && fwd_den_rctx == BATCH_ID_BITS'(ctx)) ? fwd_den_raddr
+                                                                           : down_den_addr;
 
     gv_ram_1r1w #(
         .WIDTH(FE),
@@ -252,10 +268,10 @@ module gv_finv
     ) u_den_ram (
         .clk_i  (clk_i),
         .we_i   (den_we),
-        .waddr_i(fwd_den_addr),
+        .waddr_i(fwd_den_waddr),
         .wdata_i(fwd_den_wdata),
         .re_i   (den_re),
-        .raddr_i(down_den_addr),
+        .raddr_i(den_raddr),
         .rdata_o(den_rdata[ctx])
     );
 
@@ -266,6 +282,9 @@ module gv_finv
                  down_pre_re && down_ctx == BATCH_ID_BITS'(ctx)
                }
                ))
+    `GV_ASSERT(ctx_one_den_reader,
+               !(fwd_den_re && fwd_den_rctx == BATCH_ID_BITS'(ctx) &&
+                 down_den_re && down_ctx == BATCH_ID_BITS'(ctx)))
     `GV_ASSERT(
         ctx_one_writer,
         !(res_we && res_ctx == BATCH_ID_BITS'(ctx) && up_pre_we && up_ctx == BATCH_ID_BITS'(ctx)))
@@ -280,7 +299,7 @@ module gv_finv
   ) u_fwd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
+      .clear_i        (clear),
       .den_valid_i    (den_valid_i),
       .den_ready_o    (den_ready_o),
       .den_meta_i     (den_meta_i),
@@ -291,10 +310,16 @@ module gv_finv
       .close_taken_o  (fwd_close),
       .close_count_o  (fwd_close_count),
       .close_lane_o   (fwd_close_lane),
+      .ctx_closed_i   (ctx_closed),
+      .ctx_count_i    (ctx_count_q),
       .den_we_o       (fwd_den_we),
-      .den_ctx_o      (fwd_den_ctx),
-      .den_addr_o     (fwd_den_addr),
+      .den_wctx_o     (fwd_den_wctx),
+      .den_waddr_o    (fwd_den_waddr),
       .den_wdata_o    (fwd_den_wdata),
+      .den_re_o       (fwd_den_re),
+      .den_rctx_o     (fwd_den_rctx),
+      .den_raddr_o    (fwd_den_raddr),
+      .den_rdata_i    (den_rdata),
       .pre_re_o       (fwd_pre_re),
       .pre_ctx_o      (fwd_pre_ctx),
       .pre_addr_o     (fwd_pre_addr),
@@ -306,6 +331,7 @@ module gv_finv
       .mul_req_b_o    (mulf_req_b_o),
       .mul_res_valid_i(fwd_res),
       .res_lane_i     (fwd_res_tag.lane),
+      .seq_ctx_o      (fwd_seq_ctx),
       .zero_o         (fwd_zero),
       .busy_o         (fwd_busy)
   );

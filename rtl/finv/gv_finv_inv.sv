@@ -32,9 +32,12 @@ module gv_finv_inv #(
   localparam int GW = FE + 4;
   localparam int CW = FE + OFFSET_EXP + 4;
 
-  localparam int CHUNK_BITS = 64;
-  localparam int CHUNKS = (CW + CHUNK_BITS - 1) / CHUNK_BITS;
-  localparam int ZERO_CHUNKS = (FE + CHUNK_BITS - 1) / CHUNK_BITS;
+  // The normalization adder works in 16-bit chunks, so that the operand
+  // select, a chunk's add and its carry-in variant fit one cycle.
+  localparam int ADD_CHUNK_BITS = 16;
+  localparam int CHUNKS = (CW + ADD_CHUNK_BITS - 1) / ADD_CHUNK_BITS;
+  localparam int ZERO_CHUNK_BITS = 64;
+  localparam int ZERO_CHUNKS = (FE + ZERO_CHUNK_BITS - 1) / ZERO_CHUNK_BITS;
 
   localparam logic [GW-1:0] P_G = GW'(P_MOD);
   localparam logic [CW-1:0] P_C = CW'(P_MOD);
@@ -145,8 +148,8 @@ module gv_finv_inv #(
   assign e_next_c = {1'b0, e_c3};
 
   // CHUNKED ADDER FOR NORMALIZATION
-  // First cycle: every 64-bit chunk summed for both carry-ins. Second
-  // cycle: carry select across the chunks.
+  // First cycle: every chunk summed for both carry-ins. Second cycle:
+  // carry select across the chunks.
   logic [CW-1:0] add_a, add_b;
   logic add_cin;
   logic [CW-1:0] sum0_q, sum1_q, sum;
@@ -184,13 +187,13 @@ module gv_finv_inv #(
   assign carry[0] = cin_q;
 
   for (genvar chunk = 0; chunk < CHUNKS; chunk++) begin : g_chunk
-    localparam int LO = chunk * CHUNK_BITS;
-    localparam int WIDTH = (chunk == CHUNKS - 1) ? CW - LO : CHUNK_BITS;
+    localparam int LO = chunk * ADD_CHUNK_BITS;
+    localparam int WIDTH = (chunk == CHUNKS - 1) ? CW - LO : ADD_CHUNK_BITS;
 
     if (chunk < CHUNKS - 1) begin : g_inner
       logic [WIDTH:0] part0, part1;
       assign part0 = {1'b0, add_a[LO+:WIDTH]} + {1'b0, add_b[LO+:WIDTH]};
-      assign part1 = part0 + 1'b1;
+      assign part1 = {1'b0, add_a[LO+:WIDTH]} + {1'b0, add_b[LO+:WIDTH]} + 1'b1;
 
       always_ff @(posedge clk_i) begin
         co0_q[chunk] <= part0[WIDTH];
@@ -203,7 +206,7 @@ module gv_finv_inv #(
     end else begin : g_top
       logic [WIDTH-1:0] part0, part1;
       assign part0 = add_a[LO+:WIDTH] + add_b[LO+:WIDTH];
-      assign part1 = part0 + 1'b1;
+      assign part1 = add_a[LO+:WIDTH] + add_b[LO+:WIDTH] + 1'b1;
 
       always_ff @(posedge clk_i) begin
         sum0_q[LO+:WIDTH] <= part0;
@@ -219,13 +222,13 @@ module gv_finv_inv #(
   end
 
   // ZERO CHECK OF THE INPUT
-  logic [ZERO_CHUNKS*CHUNK_BITS-1:0] load_pad;
+  logic [ZERO_CHUNKS*ZERO_CHUNK_BITS-1:0] load_pad;
   logic [ZERO_CHUNKS-1:0] chunk_zero;
 
-  assign load_pad = (ZERO_CHUNKS * CHUNK_BITS)'(gs_q[FE-1:0]);
+  assign load_pad = (ZERO_CHUNKS * ZERO_CHUNK_BITS)'(gs_q[FE-1:0]);
 
   for (genvar chunk = 0; chunk < ZERO_CHUNKS; chunk++) begin : g_zero
-    assign chunk_zero[chunk] = (load_pad[chunk*CHUNK_BITS+:CHUNK_BITS] == '0);
+    assign chunk_zero[chunk] = (load_pad[chunk*ZERO_CHUNK_BITS+:ZERO_CHUNK_BITS] == '0);
   end
 
   // CONTROL

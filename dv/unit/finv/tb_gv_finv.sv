@@ -288,6 +288,15 @@ module tb_gv_finv;
     if (rst_n && win_fail) fail_pulses++;
   end
 
+  // REFUSED DENOMINATORS
+  // The driver offers a batch only in a context whose inverses have all
+  // been taken, so every offer outside a flush must be taken at once.
+  int den_refused;
+
+  always @(posedge clk) begin
+    if (rst_n && !flush && den_valid && !den_ready) den_refused++;
+  end
+
   // DENOMINATOR DRIVER
   // Drivers change inputs at the falling edge and read ready just before
   // the rising edge, which keeps them free of races in either simulator.
@@ -458,6 +467,7 @@ module tb_gv_finv;
     ready_percent = 100;
     gap_percent = 0;
     expected_fails = 0;
+    den_refused = 0;
     for (int batch = 0; batch < BATCH_CTX; batch++) batch_open[batch] = 1'b0;
 
     rst_n = 1'b0;
@@ -494,8 +504,21 @@ module tb_gv_finv;
     $display("tb_gv_finv: %0d full batches, %0.3f inverses per cycle", 4,
              real'(inverses_checked - stream_inverses) / real'(cycle - stream_start));
 
+    // Forward lanes starved behind busier clients still take every denominator
+    compete_percent = 80;
+    stream_start = cycle;
+    for (int batch = 0; batch < BATCH_CTX; batch++) send_batch(BATCH_MAX, -1);
+    $display("tb_gv_finv: %0d full batches taken in %0d cycles with %0d%% competition", BATCH_CTX,
+             cycle - stream_start, compete_percent);
+    if (cycle - stream_start > BATCH_CTX * (BATCH_MAX + 2)) begin
+      fail($sformatf(
+           "%0d full batches took %0d cycles to be accepted", BATCH_CTX, cycle - stream_start));
+    end
+    wait_batches("starved forward lanes");
+    compete_percent = 0;
+
     // A zero denominator marks the window failed, the batch still completes
-    send_batch(BATCH_MAX > 3 ? BATCH_MAX - 2 : 1, BATCH_MAX > 3 ? 2 : 0);
+    send_batch(BATCH_MAX > 3 ? BATCH_MAX - 2 : 1, BATCH_MAX > 4 ? 2 : 0);
     expected_fails++;
     wait_batches("zero denominator");
     wait_idle("zero denominator");
@@ -550,6 +573,7 @@ module tb_gv_finv;
       fail($sformatf("%0d fail pulses, expected %0d", fail_pulses, expected_fails));
     end
     if (!inv_idle) fail("inv_idle low at the end");
+    if (den_refused != 0) fail($sformatf("%0d denominator offers refused", den_refused));
     finish_test();
   end
 
