@@ -197,7 +197,12 @@ it.
      - sched, finv
      - ``den_meta_t``. ``DEN_SLOT`` carries the slot's nonzero denominator,
        with the slots of a batch numbered from 0 in order. ``DEN_CLOSE``
-       closes the batch with its slot count, after its last ``DEN_SLOT``
+       closes the batch with its slot count, after its last ``DEN_SLOT``.
+       gv_finv stores every denominator as it arrives and takes one in every
+       cycle outside a flush, so the scheduler is never held up while it has
+       a free context. The forward products run behind the older work, and a
+       closed batch starts its tree once they have landed. Both units restart
+       their batch ids at ``pass_start``
    * - ``inv_idle``
      - finv, sched
      - level. A batch closed now would start its tree at once. It is a hint
