@@ -96,10 +96,13 @@ module gv_reduce
   localparam int OCC_WORDS2 = OCC_WORDS1 >> OCC_BITS1;
   localparam int ECC_BACKLOG_BITS = 8;
   localparam int ECC_WORD_COUNT_BITS = $clog2(BW + 1);
-
-  // The scrubber is not built yet, so its controls are accepted and unused.
-  logic unused_scrub;
-  assign unused_scrub = scrub_enable_i ^ (^scrub_interval_i);
+  // Scrub scan over the occupancy bits, one word of up to 64 buckets a step
+  localparam int SCAN_BITS = (INDEX_BITS_W < 7) ? INDEX_BITS_W - 1 : 6;  // two words at least
+  localparam int SCAN_WIDTH = 1 << SCAN_BITS;
+  localparam int SCAN_WORDS = BUCKETS >> SCAN_BITS;
+  localparam int WORD_BITS = (SCAN_WORDS > 1) ? $clog2(SCAN_WORDS) : 1;
+  localparam int WORD_LOW_BITS = (WORD_BITS < 6) ? WORD_BITS : 6;
+  localparam int WORD_GROUPS = (SCAN_WORDS + (1 << WORD_LOW_BITS) - 1) >> WORD_LOW_BITS;
 
   // The reduction takes only the pass flags, and B3_MONT has no use here yet.
   logic unused_cfg;
@@ -109,24 +112,34 @@ module gv_reduce
   typedef enum logic [1:0] {
     ACC_READ,
     ACC_SET,
-    ACC_CLEAR
+    ACC_CLEAR,
+    ACC_SCRUB   // corrected data, occupancy unchanged
   } access_e;
+
+  typedef enum logic [1:0] {
+    SRC_SCHED,
+    SRC_ENGINE,
+    SRC_SCRUB
+  } source_e;
 
   typedef struct packed {
     logic                    valid;
     access_e                 kind;
-    logic                    to_engine;  // reduction read, else scheduler read
+    source_e                 source;
     logic [THREAD_BITS-1:0]  thread;
     logic [INDEX_BITS_W-1:0] bucket;
   } access_t;
 
   // PORT READY
-  // Write-backs first, then scheduler writes, scheduler reads, and last the
-  // reduction's reads. Scrub reads will go ahead of the reduction.
+  // Write-backs first, then scheduler writes, scheduler reads, the
+  // scrubber, and last the reduction's reads.
   logic active_q;
   logic fetch_valid, fetch_ready;
   logic [BUCKET_BITS-1:0] fetch_bucket;
   logic [THREAD_BITS-1:0] fetch_thread;
+  logic scrub_valid, scrub_ready, scrub_write;
+  logic [INDEX_BITS_W-1:0] scrub_bucket_q;
+  logic [2*FE-1:0] scrub_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) active_q <= 1'b0;
@@ -136,7 +149,8 @@ module gv_reduce
   assign pwr_ready_o = active_q && !flush_i;
   assign swr_ready_o = active_q && !flush_i && !pwr_valid_i;
   assign brd_ready_o = active_q && !flush_i && !pwr_valid_i && !swr_valid_i;
-  assign fetch_ready = active_q && !flush_i && !pwr_valid_i && !swr_valid_i && !brd_valid_i;
+  assign scrub_ready = active_q && !flush_i && !pwr_valid_i && !swr_valid_i && !brd_valid_i;
+  assign fetch_ready = scrub_ready && !scrub_valid;
 
   // GRANT
   access_t grant;
@@ -158,10 +172,16 @@ module gv_reduce
       grant.valid  = 1'b1;
       grant.kind   = ACC_READ;
       grant.bucket = INDEX_BITS_W'(brd_bucket_i);
+    end else if (scrub_valid && scrub_ready) begin
+      grant.valid  = 1'b1;
+      grant.kind   = scrub_write ? ACC_SCRUB : ACC_READ;
+      grant.source = SRC_SCRUB;
+      grant.bucket = scrub_bucket_q;
+      grant_data   = scrub_data_q;
     end else if (fetch_valid && fetch_ready) begin
-      grant.valid = 1'b1;
-      grant.kind = ACC_READ;
-      grant.to_engine = 1'b1;
+      grant.valid  = 1'b1;
+      grant.kind   = ACC_READ;
+      grant.source = SRC_ENGINE;
       grant.thread = fetch_thread;
       grant.bucket = INDEX_BITS_W'(fetch_bucket);
     end
@@ -192,7 +212,7 @@ module gv_reduce
 
   // The occupancy bit is known only at stage D, so every read goes to the
   // RAM and an empty entry's data is dropped at the response.
-  assign ram_req = b_q.valid && !flush_i && ((b_q.kind == ACC_SET) || (b_q.kind == ACC_READ));
+  assign ram_req = b_q.valid && !flush_i && (b_q.kind != ACC_CLEAR);
 
   gv_ram_1rw #(
       .WIDTH(ENTRY_BITS_W),
@@ -200,7 +220,7 @@ module gv_reduce
   ) u_bucket_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),
-      .we_i   (b_q.kind == ACC_SET),
+      .we_i   (b_q.kind inside {ACC_SET, ACC_SCRUB}),
       .addr_i (b_q.bucket),
       .wdata_i(b_entry),
       .rdata_o(ram_rdata)
@@ -281,7 +301,7 @@ module gv_reduce
       landed_valid_o  <= 1'b0;
       landed_bucket_o <= '0;
     end else begin
-      landed_valid_o  <= b_q.valid && !flush_i && (b_q.kind != ACC_READ);
+      landed_valid_o  <= b_q.valid && !flush_i && (b_q.kind inside {ACC_SET, ACC_CLEAR});
       landed_bucket_o <= BUCKET_BITS'(b_q.bucket);
     end
   end
@@ -318,7 +338,7 @@ module gv_reduce
 
   assign e_point = e_occupied_q ? e_data[2*FE-1:0] : '0;
 
-  assign brd_rsp_valid_o = e_read && !e_q.to_engine;
+  assign brd_rsp_valid_o = e_read && (e_q.source == SRC_SCHED);
   assign brd_rsp_status_o = '{occupied: e_occupied_q, uncorrectable: e_unc};
   assign brd_rsp_x_o = e_point[FE-1:0];
   assign brd_rsp_y_o = e_point[2*FE-1:FE];
@@ -356,6 +376,149 @@ module gv_reduce
 
   assign ecc_corrected_o = (corr_backlog_q != '0);
   assign ecc_uncorrectable_o = (unc_backlog_q != '0);
+
+  // SCRUBBER
+  // The scheduler's busy bits are not visible here, so busy buckets are
+  // scrubbed too. That is safe because a write-back only restores what the
+  // last write left, and any write or pass start after the scrub read
+  // cancels it.
+  typedef enum logic [2:0] {
+    SC_WAIT,
+    SC_LOOK,
+    SC_SELECT,
+    SC_PICK,
+    SC_READ,
+    SC_RESPONSE,
+    SC_WRITE
+  } scrub_state_e;
+
+  scrub_state_e scrub_state_q;
+  logic [31:0] scrub_elapsed_q;
+  logic [WORD_BITS-1:0] scan_word_q;
+  logic [SCAN_BITS-1:0] scan_low_q;
+  logic [WORD_BITS:0] scan_steps_q;
+  logic [WORD_GROUPS-1:0][SCAN_WIDTH-1:0] scan_group_q;
+  logic [SCAN_WIDTH-1:0] scan_bits_q, scan_masked;
+  logic [SCAN_BITS-1:0] scan_first;
+  logic scan_found, scrub_stale_q, scrub_granted, scrub_rsp_valid, scrub_repair;
+  logic scan_wrap;
+
+  // occupancy word at the scan pointer, in two mux steps
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < WORD_GROUPS; g++) begin
+      scan_group_q[g] <= occupied_q[((g<<WORD_LOW_BITS)+int'(scan_word_q[WORD_LOW_BITS-1:0]))*
+          SCAN_WIDTH+:SCAN_WIDTH];
+    end
+  end
+
+  if (WORD_GROUPS > 1) begin : g_scan_groups
+    always_ff @(posedge clk_i) begin
+      scan_bits_q <= scan_group_q[scan_word_q[WORD_BITS-1:WORD_LOW_BITS]];
+    end
+  end else begin : g_scan_group
+    always_ff @(posedge clk_i) scan_bits_q <= scan_group_q[0];
+  end
+
+  // lowest occupied bucket at or above the pointer
+  always_comb begin
+    scan_masked = scan_bits_q & ({SCAN_WIDTH{1'b1}} << scan_low_q);
+    scan_found  = |scan_masked;
+    scan_first  = '0;
+    for (int i = SCAN_WIDTH - 1; i >= 0; i--) begin
+      if (scan_masked[i]) scan_first = SCAN_BITS'(i);
+    end
+  end
+
+  assign scan_wrap = (scan_word_q == WORD_BITS'(SCAN_WORDS - 1));
+  assign scrub_valid = (scrub_state_q == SC_READ && scrub_enable_i) ||
+      (scrub_state_q == SC_WRITE && !scrub_stale_q);
+  assign scrub_write = (scrub_state_q == SC_WRITE);
+  assign scrub_granted = scrub_valid && scrub_ready;
+  assign scrub_rsp_valid = e_read && (e_q.source == SRC_SCRUB);
+  assign scrub_repair = e_occupied_q && (|e_corrected) && !(|e_uncorrectable) && !scrub_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_state_q <= SC_WAIT;
+      scrub_elapsed_q <= '0;
+      scrub_bucket_q <= '0;
+      scrub_stale_q <= 1'b0;
+      scan_word_q <= '0;
+      scan_low_q <= '0;
+      scan_steps_q <= '0;
+    end else begin
+      if (scrub_granted && !scrub_write) scrub_elapsed_q <= '0;
+      else if (scrub_elapsed_q != '1) scrub_elapsed_q <= scrub_elapsed_q + 1'b1;
+
+      // Any write of the bucket after the read, or a new pass, cancels the
+      // write-back.
+      if (grant.valid && (grant.kind inside {ACC_SET, ACC_CLEAR}) &&
+          (grant.bucket == scrub_bucket_q)) begin
+        scrub_stale_q <= 1'b1;
+      end
+      if (pass_start_i) scrub_stale_q <= 1'b1;
+
+      if (flush_i) begin
+        scrub_state_q <= SC_WAIT;
+      end else begin
+        case (scrub_state_q)
+          SC_WAIT: begin
+            if (scrub_enable_i && (scrub_elapsed_q >= scrub_interval_i)) begin
+              scan_steps_q  <= '0;
+              scrub_state_q <= SC_LOOK;
+            end
+          end
+
+          SC_LOOK:   scrub_state_q <= SC_SELECT;
+          SC_SELECT: scrub_state_q <= SC_PICK;
+
+          // One sweep over every word at most, then wait a full interval
+          SC_PICK: begin
+            if (!scrub_enable_i) begin
+              scrub_state_q <= SC_WAIT;
+            end else if (scan_found) begin
+              scrub_bucket_q <= {scan_word_q, scan_first};
+              scrub_state_q  <= SC_READ;
+            end else begin
+              scan_word_q  <= scan_wrap ? '0 : scan_word_q + 1'b1;
+              scan_low_q   <= '0;
+              scan_steps_q <= scan_steps_q + 1'b1;
+              if (scan_steps_q == (WORD_BITS + 1)'(SCAN_WORDS - 1)) begin
+                scrub_elapsed_q <= '0;
+                scrub_state_q   <= SC_WAIT;
+              end else begin
+                scrub_state_q <= SC_LOOK;
+              end
+            end
+          end
+
+          SC_READ: begin
+            if (!scrub_enable_i) begin
+              scrub_state_q <= SC_WAIT;
+            end else if (scrub_ready) begin
+              scrub_stale_q <= pass_start_i;
+              {scan_word_q, scan_low_q} <= scrub_bucket_q + 1'b1;
+              scrub_state_q <= SC_RESPONSE;
+            end
+          end
+
+          SC_RESPONSE: begin
+            if (scrub_rsp_valid) scrub_state_q <= scrub_repair ? SC_WRITE : SC_WAIT;
+          end
+
+          SC_WRITE: begin
+            if (scrub_stale_q || scrub_ready) scrub_state_q <= SC_WAIT;
+          end
+
+          default: scrub_state_q <= SC_WAIT;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_rsp_valid) scrub_data_q <= e_data[2*FE-1:0];
+  end
 
   // PASS STATE
   logic reducing_q, fail_q, engine_fail, engine_perm, engine_finish, engine_idle, engine_inf;
@@ -395,7 +558,7 @@ module gv_reduce
       .fetch_ready_i            (fetch_ready),
       .fetch_bucket_o           (fetch_bucket),
       .fetch_thread_o           (fetch_thread),
-      .fetch_rsp_valid_i        (e_read && e_q.to_engine),
+      .fetch_rsp_valid_i        (e_read && (e_q.source == SRC_ENGINE)),
       .fetch_rsp_thread_i       (e_q.thread),
       .fetch_rsp_occupied_i     (e_occupied_q),
       .fetch_rsp_uncorrectable_i(e_unc),
@@ -451,9 +614,16 @@ module gv_reduce
     end
   end
 
-  assign idle_o = engine_idle && !reducing_q && !a_q.valid && !b_q.valid && !c_q.valid &&
-      !d_q.valid && !e_q.valid && (corr_words_q == '0) && (unc_words_q == '0) &&
-      (corr_backlog_q == '0) && (unc_backlog_q == '0);
+  // Scrub accesses are left out, because the scrubber drops its write-back
+  // on a pass start and runs whether or not a pass is active.
+  logic pipe_busy;
+
+  assign pipe_busy = (a_q.valid && a_q.source != SRC_SCRUB) || (b_q.valid && b_q.source != SRC_SCRUB) ||
+      (c_q.valid && c_q.source != SRC_SCRUB) || (d_q.valid && d_q.source != SRC_SCRUB) ||
+      (e_q.valid && e_q.source != SRC_SCRUB);
+
+  assign idle_o = engine_idle && !reducing_q && !pipe_busy && (corr_words_q == '0) &&
+      (unc_words_q == '0) && (corr_backlog_q == '0) && (unc_backlog_q == '0);
 
   // ASSERTIONS
   `GV_ASSERT_HANDSHAKE(reduce_pwr, pwr_valid_i, pwr_ready_o, {pwr_bucket_i, pwr_x_i, pwr_y_i})
@@ -479,6 +649,11 @@ module gv_reduce
   `GV_ASSERT(
       reduce_result_reduced,
       (win_done_o && pass_cfg_i.convert && !result_inf_o) |-> (result_x_o < P_MOD && result_y_o < P_MOD))
+  `GV_ASSERT(reduce_scrub_idle_port, scrub_granted |-> !(pwr_valid_i || swr_valid_i || brd_valid_i))
+  `GV_ASSERT(reduce_scrub_fresh, (scrub_granted && scrub_write) |-> !scrub_stale_q)
+  `GV_ASSERT(reduce_scrub_one_read, (scrub_granted && !scrub_write) |-> (scrub_state_q == SC_READ))
+  `GV_ASSERT(reduce_scrub_rsp_expected, scrub_rsp_valid |-> (scrub_state_q == SC_RESPONSE))
+  `GV_ASSERT_KNOWN(reduce_scrub_known, {scrub_valid, scrub_state_q})
   `GV_ASSERT_KNOWN(reduce_rsp_known, {brd_rsp_valid_o, landed_valid_o, win_done_o})
 
 endmodule
