@@ -3,7 +3,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_DIR ?= $(BUILD)/synth
-SYNTH_THREADS ?= $(JOBS)
+SYNTH_THREADS ?= 4
 SYNTH_EFFORT ?= medium
 SYNTH_SDC := syn/constraints.sdc
 SYNTH_DEFINES := -define GV_ASAP7_MACROS
@@ -27,10 +27,12 @@ define SYNTH_RUN
 	@mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "-F $(abspath $(RTL_F))" >$(SYNTH_DIR)/$(1)/sources.f
 	@$(if $(3),echo "$(abspath $(3))" >>$(SYNTH_DIR)/$(1)/sources.f,true)
+	@date +%s >$(SYNTH_DIR)/$(1)/start
 	PLATFORM_DIR=$(PLATFORM_DIR) gatesyn tools/synth.tcl -top $(2) -out $(SYNTH_DIR)/$(1) \
 	  -f $(SYNTH_DIR)/$(1)/sources.f -sdc $(SYNTH_SDC) $(SYNTH_DEFINES) $(4) \
 	  -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) >$(SYNTH_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$(1)/synth.log; exit 1; }
+	@echo "run time $$(( $$(date +%s) - $$(cat $(SYNTH_DIR)/$(1)/start) )) s" >$(SYNTH_DIR)/$(1)/time.rpt
 	tools/synth_report.sh $(SYNTH_DIR)/$(1) $(SYNTH_DIR)/$(1)/synth.log $(5)
 endef
 
@@ -42,9 +44,9 @@ synth:
 synth-f96:
 	$(call SYNTH_RUN,gv_msm_f96,gv_msm_f96,syn/gv_msm_f96.sv,$(SYNTH_KEEP),$(addprefix u_msm.,$(SYNTH_INSTANCES)))
 
-# Each unit alone, with every module below it kept so that the report
-# names the submodule of each path.
+# Each unit alone and flat inside. Its submodules are built across their
+# borders as in the full build, and the report groups paths by the flat names.
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
-	$(call SYNTH_RUN,unit/$*,$*,,-keep 'gv_*' $(SYNTH_PARAMS_$*),)
+	$(call SYNTH_RUN,unit/$*,$*,,$(SYNTH_PARAMS_$*),)

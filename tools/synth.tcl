@@ -109,6 +109,14 @@ if {[llength $keeps] > 0} {
 
 read_sdc [dict get $options sdc]
 
+# RECIPE
+# Build for 0.9 of the period. At the full period the tool spends all the time
+# its layout estimate leaves on area, and the mapped netlist then missed by
+# up to 100 ps in the plain timing of report_checks. Buffer trees, also those
+# of a signal that feeds eight or more register or macro data pins, are built
+# here instead of being left to placement, so that this timing counts them.
+set_layout_estimate -figures {aim 0.9 hand_over 0 pin_trees 8}
+
 synthesize -effort [dict get $options effort]
 
 # REPORTS
@@ -120,25 +128,28 @@ report_checks -path_count 10 > $out/paths.rpt
 report_checks -path_count 100 -format end > $out/endpoints.rpt
 report_check_types > $out/drv.rpt
 
-# Per instance below the top: cells, area, macros and the worst endpoint.
-# Cells of the top itself count as (top), output ports as (ports).
+# PER INSTANCE
+# A group is the first instance below the top, whether it was kept (u_fmul/)
+# or flattened (u_fmul.). Cells of the top itself count as (top), output
+# ports as (ports).
 proc group_of {name} {
-  set cut [string first / $name]
-  if {$cut < 0} {
-    return "(top)"
+  if {[regexp {^([^/]+)/} $name -> group] || [regexp {^([^/.]+)\.} $name -> group]} {
+    return $group
   }
-  return [string range $name 0 [expr {$cut - 1}]]
+  return "(top)"
 }
 
 set counts [dict create]
 set areas [dict create]
 set macros [dict create]
+set macro_kinds [dict create]
 foreach cell [get_cells *] {
   set group [group_of [get_full_name $cell]]
   dict incr counts $group
   dict incr macros $group 0
   if {[get_property $cell is_macro]} {
     dict incr macros $group
+    dict incr macro_kinds "$group [get_property $cell ref_name]"
   }
   set area [get_property $cell area]
   if {[dict exists $areas $group]} {
@@ -147,75 +158,83 @@ foreach cell [get_cells *] {
   dict set areas $group $area
 }
 
-set worst [dict create]
-set worst_end [dict create]
-proc note_endpoint {group slack name} {
-  global worst worst_end
-  if {![dict exists $worst $group] || $slack < [dict get $worst $group]} {
-    dict set worst $group $slack
-    dict set worst_end $group $name
+# Worst slack and endpoint of each group, read pin by pin. One report_checks
+# per group retimes the whole netlist and took hours at full size.
+proc worst_of_groups {pins} {
+  set worst [dict create]
+  foreach pin $pins {
+    set slack [get_property $pin slack_max]
+    if {$slack >= 1e29} {
+      continue
+    }
+    set name [get_full_name $pin]
+    set group [group_of [string range $name 0 [expr {[string last / $name] - 1}]]]
+    if {![dict exists $worst $group] || $slack < [lindex [dict get $worst $group] 0]} {
+      dict set worst $group [list $slack $name]
+    }
   }
-}
-foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
-  note_endpoint [group_of $name] [get_property $pin slack_max] $name
-}
-foreach port [all_outputs] {
-  note_endpoint "(ports)" [get_property $port slack_max] [get_full_name $port]
+  return $worst
 }
 
-# Worst path of each instance that starts at a register, so that port delays
-# of a unit built alone do not hide its own paths.
-set launch [all_registers -clock_pins]
-set data_names [lmap pin [all_registers -data_pins] {get_full_name $pin}]
-set internal [dict create]
-foreach group [dict keys $worst_end] {
-  if {$group eq "(ports)"} {
-    continue
-  }
-  set ends [lsearch -all -inline -glob $data_names "$group/*"]
-  if {[llength $ends] == 0} {
-    continue
-  }
-  report_checks -from $launch -to [get_pins $ends] -path_count 1 -format end > $out/.group.tmp
-  set channel [open $out/.group.tmp r]
-  set text [read $channel]
-  close $channel
-  if {[regexp {slack (-?[0-9.]+)} $text -> slack]} {
-    dict set internal $group $slack
+set data_pins [all_registers -data_pins]
+set worst [worst_of_groups $data_pins]
+foreach port [all_outputs] {
+  set slack [get_property $port slack_max]
+  if {$slack < 1e29 && (![dict exists $worst "(ports)"] ||
+      $slack < [lindex [dict get $worst "(ports)"] 0])} {
+    dict set worst "(ports)" [list $slack [get_full_name $port]]
   }
 }
-file delete $out/.group.tmp
+
+set ends {}
+dict for {group entry} $worst {
+  if {$group ne "(ports)"} {
+    lappend ends [lindex $entry 1]
+  }
+}
+set channel [open $out/unit_paths.rpt w]
+close $channel
+if {[llength $ends] > 0} {
+  report_checks -to [get_pins $ends] -path_count [llength $ends] > $out/unit_paths.rpt
+}
+if {[dict exists $worst "(ports)"]} {
+  report_checks -to [get_ports [lindex [dict get $worst "(ports)"] 1]] >> $out/unit_paths.rpt
+}
+
+write_netlist $out/netlist.v
+
+# Paths from input ports are cut for the rest of the run, so that the port
+# delays of a unit built alone do not hide its register to register paths.
+set_false_path -from [all_inputs -no_clocks]
+set internal [worst_of_groups $data_pins]
 
 set channel [open $out/units.rpt w]
-puts $channel [format "%-14s %9s %12s %7s %10s %10s  %s" instance cells area macros slack reg2reg \
+puts $channel [format "%-22s %9s %12s %7s %10s %10s  %s" instance cells area macros slack reg2reg \
   "worst endpoint"]
 foreach group [lsort [dict keys $counts]] {
   set slack none
   set reg_slack none
   set endpoint "-"
-  if {[dict exists $worst $group] && [dict get $worst $group] < 1e29} {
-    set slack [format %.1f [dict get $worst $group]]
-    set endpoint [dict get $worst_end $group]
+  if {[dict exists $worst $group]} {
+    lassign [dict get $worst $group] value endpoint
+    set slack [format %.1f $value]
   }
   if {[dict exists $internal $group]} {
-    set reg_slack [format %.1f [dict get $internal $group]]
+    set reg_slack [format %.1f [lindex [dict get $internal $group] 0]]
   }
-  puts $channel [format "%-14s %9d %12.1f %7d %10s %10s  %s" $group [dict get $counts $group] \
+  puts $channel [format "%-22s %9d %12.1f %7d %10s %10s  %s" $group [dict get $counts $group] \
     [dict get $areas $group] [dict get $macros $group] $slack $reg_slack $endpoint]
 }
 if {[dict exists $worst "(ports)"]} {
-  puts $channel [format "%-14s %9s %12s %7s %10.1f %10s  %s" "(ports)" - - - \
-    [dict get $worst "(ports)"] - [dict get $worst_end "(ports)"]]
+  lassign [dict get $worst "(ports)"] value endpoint
+  puts $channel [format "%-22s %9s %12s %7s %10.1f %10s  %s" "(ports)" - - - $value - $endpoint]
 }
 close $channel
 
-set channel [open $out/unit_paths.rpt w]
-close $channel
-foreach group [lsort [dict keys $worst_end]] {
-  if {[dict get $worst $group] < 1e29} {
-    report_checks -to [dict get $worst_end $group] >> $out/unit_paths.rpt
-  }
+set channel [open $out/macros.rpt w]
+puts $channel [format "%-22s %-22s %7s" instance macro count]
+foreach key [lsort [dict keys $macro_kinds]] {
+  lassign $key group kind
+  puts $channel [format "%-22s %-22s %7d" $group $kind [dict get $macro_kinds $key]]
 }
-
-write_netlist $out/netlist.v
+close $channel

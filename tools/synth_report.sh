@@ -14,7 +14,7 @@ shift 2
 problems=()
 
 # REPORT FILES
-for report in results cells memories estimate paths endpoints drv units unit_paths; do
+for report in results cells memories estimate paths endpoints drv units unit_paths macros time; do
   [ -s "$dir/$report.rpt" ] || problems+=("report $dir/$report.rpt is missing or empty")
 done
 [ -s "$dir/netlist.v" ] || problems+=("netlist $dir/netlist.v is missing or empty")
@@ -37,6 +37,7 @@ paths=$(grep -c '^Endpoint' "$dir/paths.rpt" 2>/dev/null || true)
 # SUMMARY
 {
   echo "DESIGN"
+  cat "$dir/time.rpt" 2>/dev/null || true
   sed -n 's/^Note: \[FLOW-040\] /estimate: /p' "$log" | head -1
   grep -E '^(cells|registers|area|worst slack|total negative slack)' "$dir/results.rpt" || true
   echo
@@ -46,9 +47,8 @@ paths=$(grep -c '^Endpoint' "$dir/paths.rpt" 2>/dev/null || true)
   echo "TEN WORST ENDPOINTS"
   grep '^Endpoint' "$dir/endpoints.rpt" 2>/dev/null | head -10 || true
   echo
-  echo "MACROS"
-  grep -oE '\((fakeram7|fakeregfile)_[0-9x]+\)' "$dir/netlist.v" 2>/dev/null | sort | uniq -c || true
-  grep -E '^ *[0-9]+ +[0-9.]+ +(fakeram7|fakeregfile)_' "$dir/cells.rpt" 2>/dev/null | head -40 || true
+  echo "MACROS PER INSTANCE"
+  cat "$dir/macros.rpt" 2>/dev/null || true
   echo
   echo "ARRAYS IN FLOPS"
   cat "$dir/memories.rpt" 2>/dev/null || true
