@@ -1,10 +1,3 @@
-# gatesyn script: synthesizes one top for ASAP7 at the slow corner and writes
-# the reports that tools/synth_report.sh checks.
-#
-#   gatesyn tools/synth.tcl -top T -out DIR -f LIST -sdc FILE
-#           [-define NAME]... [-param NAME=VALUE]... [-keep MODULE]...
-#           [-threads N] [-effort E]
-
 # ARGUMENTS
 set options [dict create top "" out "" f "" sdc "" threads 1 effort medium]
 set defines {}
