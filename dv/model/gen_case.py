@@ -19,6 +19,23 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   pass SEQ WINDOW ADDS NOCC             expected buckets when a pass of job SEQ ends
                                         (decimal), followed by NOCC bucket lines
   b BUCKET X Y                          an occupied bucket, x and y in Montgomery form
+  jobx SEQ OUTCOME WERR                 outcome class (0 exact, 1 corrected, 2 retried, 3 correct sum,
+                                        4 flagged, 5 any but an escape), WERR 1 when its first
+                                        record write is answered with an error (decimal)
+  rate SEQ MIN                          least accumulation rate of its passes after the first
+  upset SEQ PASS MUL FROM MODE N BUCKET CLIENT BIT0 BIT1
+                                        one upset in pass PASS of job SEQ, retries counted as
+                                        passes; MUL 1 for a multiplier result, 0 for a bucket entry;
+                                        FROM 0 counts from the pass's first read, 1 from accum_done;
+                                        MODE 0 takes the N-th write of BUCKET or the N-th result of
+                                        CLIENT, MODE 1 the first chance N cycles on; BUCKET -1-K
+                                        takes the K-th occupied bucket, CLIENT -1 any client; BIT1
+                                        -1 for one bit (decimal)
+  act KIND SEQ PASS EVENT DELAY HOLD    host action of the phase: KIND 0 abort, 1 reset, 2 clear
+                                        CTRL.ENABLE for HOLD cycles; DELAY cycles after EVENT 0 the
+                                        first tail write, 1 the descriptor read of SEQ, 2 the first
+                                        read of pass PASS, 3 its accum_done, 4 the last abort
+  count NAME MIN MAX                    counter change over the phase, MAX -1 for none (decimal)
   run                                   post the phase's jobs and check them as they complete
   end                                   final checks
 """
@@ -40,6 +57,9 @@ JOB_STRIDE = 0x0100_0000
 PLAIN_CHECK_LIMIT = 64
 RESP_CODES = {"SLVERR": 2, "DECERR": 3}
 STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTED": 4, "PERM_FAULT": 5}
+OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
+ACTIONS = {"abort": 0, "reset": 1, "disable": 2}
+EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
 
 def value_of(expr, eng):
@@ -73,6 +93,9 @@ def make_scalars(spec, count, eng, rng):
             k = rng.randrange(eng.r)
             out += [k, k]
         return out[:count]
+    if mode == "few":
+        values = [rng.randrange(eng.r) for _ in range(3)]
+        return [rng.choice(values) for _ in range(count)]
     if mode == "carry_top":
         out = []
         while len(out) < count:
@@ -163,6 +186,7 @@ class CaseWriter:
         self.seq = 0
         self.error_ranges = []
         self.ring_log2 = case.get("ring_log2", 4)
+        self.elements = []  # scalars and points of every job, in order
 
     def emit(self, *words):
         self.lines.append(" ".join(str(w) for w in words))
@@ -208,12 +232,35 @@ class CaseWriter:
         log2 = phase.get("ring_log2", self.ring_log2)
         reset_after = phase.get("reset_after", 0)
         abort_after = phase.get("abort_after", 0)
+        actions = phase.get("actions", [])
+        first_seq = self.seq
         self.emit("phase", log2, f"{DRING_BASE:x}", f"{CRING_BASE:x}", reset_after, abort_after)
+        for act in actions:
+            self.emit("act", ACTIONS[act["do"]], first_seq + act.get("job", 0), act.get("pass", 0),
+                      EVENTS[act.get("event", "start")], act.get("delay", 0), act.get("hold", 0))
+        for name, (low, high) in phase.get("counters", {}).items():
+            self.emit("count", name, low, high)
+        reset = reset_after or any(act["do"] == "reset" for act in actions)
+        aborted_jobs = {act.get("job", 0) for act in actions if act["do"] == "abort"}
         for index, job in enumerate(phase["jobs"]):
             slot = index % (1 << log2)
-            aborted = abort_after and index == 0
-            self.write_job(job, slot, check=not reset_after, aborted=aborted)
+            aborted = (abort_after and index == 0) or index in aborted_jobs
+            self.write_job(job, slot, check=not reset, aborted=aborted)
         self.emit("run")
+
+    def write_upsets(self, seq, job, passes):
+        for upset in job.get("upsets", []):
+            mul = upset["target"] == "mul"
+            by_cycle = "cycle" in upset
+            bucket = upset.get("bucket", -1)
+            if bucket == "auto":
+                window_pass = min(upset.get("model_pass", upset["pass"]), len(passes) - 1)
+                table = passes[window_pass][1]
+                bucket = next(b for b, pt in enumerate(table) if pt is not None)
+            bits = upset["bits"]
+            self.emit("upset", seq, upset["pass"], int(mul), int(upset.get("from", "read") == "accum"),
+                      int(by_cycle), upset["cycle"] if by_cycle else upset["nth"], bucket,
+                      upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
 
     def write_job(self, job, slot, check, aborted):
         eng, rng = self.eng, self.rng
@@ -227,14 +274,18 @@ class CaseWriter:
         scalar_base = SCALAR_REGION + JOB_STRIDE * seq
 
         # ELEMENTS
-        scalars = make_scalars(job.get("scalars", "random"), count, eng, rng)
+        if "data_of" in job:
+            scalars, points = (list(v) for v in self.elements[job["data_of"]])
+        else:
+            scalars = make_scalars(job.get("scalars", "random"), count, eng, rng)
+            points = make_points(job.get("points", "random"), count, eng, rng)
         for key, expr in job.get("scalar_at", {}).items():
             if isinstance(expr, str) and expr.startswith("same:"):
                 scalars[int(key)] = scalars[int(expr[5:])]
             else:
                 scalars[int(key)] = value_of(expr, eng)
-        points = make_points(job.get("points", "random"), count, eng, rng)
         apply_point_at(points, job.get("point_at", {}), eng)
+        self.elements.append((tuple(scalars), tuple(points)))
         raw = {}
         for bad in job.get("corrupt", []):
             i = bad["element"]
@@ -307,6 +358,13 @@ class CaseWriter:
 
         d0, d1 = beats_of(desc)
         self.emit("job", seq, reads, status, int(check), f"{d0:064x}", f"{d1:064x}")
+        werr = self.bus_error(CRING_BASE + 128 * slot, 128)
+        outcome = OUTCOMES[job.get("outcome", "exact")]
+        if outcome or werr:
+            self.emit("jobx", seq, outcome, int(werr))
+        if "rate_target" in job:
+            self.emit("rate", seq, job["rate_target"])
+        self.write_upsets(seq, job, passes)
         self.emit("record", seq, f"{mask0:x}", *[f"{beat:064x}" for beat in beats_of(record)])
         for window, table, adds in passes:
             occupied = [(b, pt) for b, pt in enumerate(table) if pt is not None]

@@ -76,6 +76,7 @@ module tb_axi_mem
   longint unsigned cycle = 0;
   logic [1:0] write_resp;
   int unsigned outstanding_peak = 0;
+  int unsigned window_peak = 0;  // since the last restart_peak()
   int unsigned seed = 0;
   bit seed_pending = 1'b0;
 
@@ -107,6 +108,17 @@ module tb_axi_mem
       error_resp[error_count] = resp;
       error_count++;
     end
+  endfunction
+
+  // A host that repairs a region drops its error ranges before it resumes the ring.
+  function automatic void remove_errors(input longint unsigned lo, input longint unsigned hi);
+    for (int i = 0; i < error_count; i++) begin
+      if (error_lo[i] < hi && lo < error_hi[i]) error_hi[i] = error_lo[i];
+    end
+  endfunction
+
+  function automatic void restart_peak();
+    window_peak = reads.size();
   endfunction
 
   function automatic logic [1:0] resp_at(input longint unsigned addr);
@@ -188,6 +200,7 @@ module tb_axi_mem
         burst.due  = cycle + latency;
         reads.push_back(burst);
         if (reads.size() > outstanding_peak) outstanding_peak = reads.size();
+        if (reads.size() > window_peak) window_peak = reads.size();
       end
       arready_o <= go();
 

@@ -41,7 +41,14 @@ module tb_gv_msm;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == watchdog) finish_test($sformatf("watchdog after %0d cycles", cycle));
+    if (cycle == watchdog)
+      finish_test($sformatf(
+                  "watchdog after %0d cycles in job %0d pass %0d, %0d reads outstanding",
+                  cycle,
+                  current_seq,
+                  job_pass,
+                  u_mem.reads.size()
+                  ));
   end
 
   // DUT PORTS
@@ -202,8 +209,10 @@ module tb_gv_msm;
   int unsigned REG_ID, REG_VERSION, REG_PARAM0, REG_PARAM1, REG_CTRL, REG_STATUS;
   int unsigned REG_DRING_LO, REG_DRING_HI, REG_CRING_LO, REG_CRING_HI;
   int unsigned REG_RING_LOG2, REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE;
-  int unsigned CTRL_ENABLE, CTRL_ABORT, STATUS_BUSY, STATUS_HALTED;
+  int unsigned REG_PERF_BUSY, REG_PERF_ADDS, REG_PERF_BATCHES, REG_PERF_SLOTS;
+  int unsigned CTRL_ENABLE, CTRL_ABORT, STATUS_BUSY, STATUS_PFAULT, STATUS_WERR, STATUS_HALTED;
   int unsigned IRQ_DONE, IRQ_ERROR, IRQ_PFAULT, IRQ_WERR;
+  int unsigned REC_RETRIES;
 
   function automatic int unsigned header(input string name);
     int unsigned value = gv_tb_reg(name);
@@ -227,14 +236,21 @@ module tb_gv_msm;
     REG_RING_TAIL = header("RING_TAIL");
     REG_IRQ_STATUS = header("IRQ_STATUS");
     REG_IRQ_ENABLE = header("IRQ_ENABLE");
+    REG_PERF_BUSY = header("PERF_BUSY_LO");
+    REG_PERF_ADDS = header("PERF_ADDS_LO");
+    REG_PERF_BATCHES = header("PERF_BATCHES");
+    REG_PERF_SLOTS = header("PERF_SLOTS_LO");
     CTRL_ENABLE = header("CTRL_ENABLE");
     CTRL_ABORT = header("CTRL_ABORT");
     STATUS_BUSY = header("STATUS_BUSY");
+    STATUS_PFAULT = header("STATUS_PFAULT");
+    STATUS_WERR = header("STATUS_WERR");
     STATUS_HALTED = header("STATUS_HALTED");
     IRQ_DONE = header("IRQ_DONE");
     IRQ_ERROR = header("IRQ_ERROR");
     IRQ_PFAULT = header("IRQ_PFAULT");
     IRQ_WERR = header("IRQ_WERR");
+    REC_RETRIES = header("REC_RETRIES");
   endtask
 
   // HOST DRIVER
@@ -322,8 +338,18 @@ module tb_gv_msm;
   end
 
   // EXPECTATIONS FROM THE CASE FILE
+  localparam int OUT_EXACT = 0;
+  localparam int OUT_CORRECTED = 1;
+  localparam int OUT_RETRIED = 2;
+  localparam int OUT_OK = 3;
+  localparam int OUT_FLAGGED = 4;
+  localparam int OUT_ANY = 5;
+
   logic [AXI_DATA_BITS-1:0] job_d0[int], job_d1[int];
   int job_reads[int], job_status[int], job_check[int];
+  int job_outcome[int];  // OUT_*, exact unless a jobx line says otherwise
+  bit job_werr[int];  // its first record write is answered with an error
+  real job_rate[int];  // rate target of its passes after the first
   logic [AXI_DATA_BITS-1:0] rec_beat[int];  // seq * RECORD_BEATS + beat
   logic [31:0] rec_mask[int];
   int pass_base[int], pass_total[int];
@@ -335,54 +361,287 @@ module tb_gv_msm;
   int job_of_slot[int];
   int current_seq = -1;
   int passes_seen[int];
+  int job_pass = -1;  // passes of the running job so far, retries included, minus one
   bit arrays_read[int];
+  bit job_upset[int];  // an upset was applied during the job
   longint unsigned dring_base, cring_base;
   int ring_mask = 0;
+  int desc_reads = 0;
 
   // RATE AND REDUCTION TIMES
   int pass_number = 0;
   bit pass_read_seen = 1'b0;
+  bit in_reduce = 1'b0;
+  bit pass_upset = 1'b0;
   longint unsigned pass_first_read = 0;
+  longint unsigned accum_cycle = 0;
+  longint unsigned pass_mul_cycles = 0;
   bit reduce_open = 1'b0;
   longint unsigned reduce_start = 0;
 
+  // Reduction results by client, and the reduction result that ends its longest gap (the
+  // single inversion of the conversion), to place upsets in the reduction.
+  int reduce_results[FMUL_CLIENTS];
+  int reduce_gap = 0;
+  int reduce_gap_index = 0;
+  longint unsigned reduce_last_result = 0;
+
   function automatic void reduce_close(input string what);
     if (reduce_open)
-      $display("REDUCE pass=%0d cycles=%0d until=%s", pass_number - 1, cycle - reduce_start, what);
+      $display(
+          "REDUCE pass=%0d cycles=%0d until=%s results=%0d,%0d,%0d,%0d,%0d longest_gap=%0d before=%0d",
+          pass_number - 1,
+          cycle - reduce_start,
+          what,
+          reduce_results[0],
+          reduce_results[1],
+          reduce_results[2],
+          reduce_results[3],
+          reduce_results[4],
+          reduce_gap,
+          reduce_gap_index + 1
+      );
     reduce_open = 1'b0;
   endfunction
 
   always @(posedge clk) begin
+    if (reduce_open && rst_n) begin
+      for (int i = 0; i < FMUL_CLIENTS; i++) reduce_results[i] += dut.u_fmul.res_valid_o[i];
+      if (dut.u_fmul.res_valid_o[FC_REDUCE]) begin
+        if (reduce_results[FC_REDUCE] > 1 && cycle - reduce_last_result > reduce_gap) begin
+          reduce_gap = int'(cycle - reduce_last_result);
+          reduce_gap_index = reduce_results[FC_REDUCE] - 1;
+        end
+        reduce_last_result = cycle;
+      end
+    end
+  end
+
+  // HOST ACTIONS
+  localparam int ACT_ABORT = 0;
+  localparam int ACT_RESET = 1;
+  localparam int ACT_DISABLE = 2;
+  localparam int EV_START = 0;
+  localparam int EV_DESC = 1;
+  localparam int EV_READ = 2;
+  localparam int EV_ACCUM = 3;
+  localparam int EV_ABORT = 4;
+
+  typedef struct {
+    int kind;
+    int seq;
+    int pass;
+    int event_kind;
+    int delay;
+    int hold;
+    bit armed;
+    bit done;
+    longint unsigned due;
+  } action_t;
+
+  action_t actions[$];
+
+  function automatic void host_event(input int event_kind, input int seq, input int pass);
+    foreach (actions[i]) begin
+      if (!actions[i].armed && !actions[i].done && actions[i].event_kind == event_kind &&
+          (event_kind == EV_START || event_kind == EV_ABORT ||
+           (actions[i].seq == seq && (event_kind == EV_DESC || actions[i].pass == pass)))) begin
+        actions[i].armed = 1'b1;
+        actions[i].due   = cycle + actions[i].delay;
+      end
+    end
+  endfunction
+
+  function automatic int action_due();
+    foreach (actions[i])
+    if (actions[i].armed && !actions[i].done && actions[i].due <= cycle) return i;
+    return -1;
+  endfunction
+
+  // UPSETS
+  typedef struct {
+    int               seq;
+    int               pass;
+    bit               mul;         // multiplier result, else bucket entry
+    bit               from_accum;  // counted from accum_done, else from the pass's first read
+    bit               by_cycle;    // N is a cycle offset, else the N-th write or result
+    int               n;
+    int               bucket;      // -1 - K picks the K-th occupied bucket, modulo their number
+    int               client;      // -1 for any multiplier client
+    int               bit0;
+    int               bit1;        // -1 for a single-bit upset
+    bit               done;
+    int               count;
+    logic [72*BW-1:0] last;
+  } upset_t;
+
+  upset_t upsets[$];
+  logic [FE-1:0] mul_forced;
+
+  function automatic bit upset_live(input int i);
+    return !upsets[i].done && upsets[i].seq == current_seq && upsets[i].pass == job_pass &&
+        (upsets[i].from_accum ? in_reduce : (pass_read_seen || in_reduce));
+  endfunction
+
+  function automatic longint unsigned upset_origin(input int i);
+    return upsets[i].from_accum ? accum_cycle : pass_first_read;
+  endfunction
+
+  // The design's own checks are held off from an upset to the end of its job, because an
+  // upset value breaks their range invariants by construction.
+  bit checks_held = 1'b0;
+
+  function automatic void upset_applied(input int i, input string what);
+    if (!checks_held) $assertoff(0, dut);
+    checks_held = 1'b1;
+    upsets[i].done = 1'b1;
+    job_upset[current_seq] = 1'b1;
+    pass_upset = 1'b1;
+    $display("UPSET job=%0d pass=%0d cycle=%0d offset=%0d %s", current_seq, job_pass, cycle,
+             cycle - upset_origin(i), what);
+  endfunction
+
+  function automatic int pick_occupied(input int draw);
+    int count = 0;
+    for (int b = 0; b < NB; b++) count += dut.u_reduce.occupied_q[b];
+    if (count == 0) return -1;
+    draw = draw % count;
+    for (int b = 0; b < NB; b++) begin
+      if (dut.u_reduce.occupied_q[b]) begin
+        if (draw == 0) return b;
+        draw--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Upsets are applied at the falling edge, so that a forced result is what every consumer
+  // samples at the next rising edge. The force is released in the inactive region of that edge,
+  // before its nonblocking updates, so the following result is not held at the forced value.
+  initial begin : upset_engine
+    forever begin
+      @(negedge clk);
+      if (!rst_n) continue;
+      for (int i = 0; i < upsets.size(); i++) begin
+        if (!upset_live(i)) continue;
+        if (!upsets[i].mul) begin
+          automatic int b = upsets[i].bucket;
+          logic [72*BW-1:0] entry;
+          if (!upsets[i].by_cycle) begin
+            entry = dut.u_reduce.u_bucket_ram.mem[b];
+            if (upsets[i].count < 0) upsets[i].count = 0;
+            else if (entry !== upsets[i].last) upsets[i].count++;
+            upsets[i].last = entry;
+            if (upsets[i].count < upsets[i].n) continue;
+          end else begin
+            if (cycle < upset_origin(i) + upsets[i].n) continue;
+            if (b < 0) b = pick_occupied(-1 - b);
+            if (b < 0) continue;
+            entry = dut.u_reduce.u_bucket_ram.mem[b];
+          end
+          entry[upsets[i].bit0] = ~entry[upsets[i].bit0];
+          if (upsets[i].bit1 >= 0) entry[upsets[i].bit1] = ~entry[upsets[i].bit1];
+          dut.u_reduce.u_bucket_ram.mem[b] = entry;
+          upset_applied(i, $sformatf(
+                        "bucket=%0d occupied=%0d bits=%0d,%0d",
+                        b,
+                        dut.u_reduce.occupied_q[b],
+                        upsets[i].bit0,
+                        upsets[i].bit1
+                        ));
+        end else begin
+          automatic
+          bit
+          valid = upsets[i].client < 0 ? |dut.u_fmul.res_valid_o :
+              dut.u_fmul.res_valid_o[upsets[i].client];
+          if (!valid) continue;
+          if (upsets[i].by_cycle) begin
+            if (cycle < upset_origin(i) + upsets[i].n) continue;
+          end else begin
+            upsets[i].count++;
+            if (upsets[i].count < upsets[i].n) continue;
+          end
+          mul_forced = dut.u_fmul.res_data_o;
+          mul_forced[upsets[i].bit0] = ~mul_forced[upsets[i].bit0];
+          upset_applied(i, $sformatf(
+                        "result valid=%b bit=%0d", dut.u_fmul.res_valid_o, upsets[i].bit0));
+          force dut.u_fmul.res_data_o = mul_forced;
+          @(posedge clk);
+          #0 release dut.u_fmul.res_data_o;
+          @(negedge clk);
+          if (|dut.u_fmul.res_valid_o && dut.u_fmul.res_data_o === mul_forced)
+            mismatch("forced multiplier result held into the next cycle");
+          break;
+        end
+      end
+    end
+  end
+
+  // PASS MONITOR
+  always @(posedge clk) begin
     if (rst_n) begin
       if (m_arvalid && (m_arid == ID_SCALAR || m_arid == ID_POINT) && !pass_read_seen) begin
-        pass_read_seen  = 1'b1;
+        pass_read_seen = 1'b1;
         pass_first_read = cycle;
+        in_reduce = 1'b0;
+        pass_upset = 1'b0;
+        pass_mul_cycles = 0;
+        job_pass++;
+        u_mem.restart_peak();
+        foreach (upsets[i]) begin
+          if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
+            upsets[i].count = upsets[i].mul ? 0 : -1;
+        end
         reduce_close("read");
+        host_event(EV_READ, current_seq, job_pass);
       end
+      if (pass_read_seen && !in_reduce && |dut.u_fmul.res_valid_o) pass_mul_cycles++;
       if (m_arvalid && m_arready) begin
         if (m_arid == ID_DESC) begin
           longint unsigned slot;
           slot = (m_araddr - dring_base) >> 6;
+          desc_reads++;
           if (m_araddr < dring_base || slot > ring_mask || m_araddr[5:0] != 0)
             mismatch($sformatf("descriptor read at %h outside the ring", m_araddr));
           else if (!job_of_slot.exists(int'(slot)))
             mismatch($sformatf("descriptor read of slot %0d that holds no posted job", slot));
           else begin
+            if (checks_held) $asserton(0, dut);
+            checks_held = 1'b0;
             current_seq = job_of_slot[int'(slot)];
             passes_seen[current_seq] = 0;
             arrays_read[current_seq] = 1'b0;
+            job_pass = -1;
+            host_event(EV_DESC, current_seq, 0);
           end
           pass_read_seen = 1'b0;
+          in_reduce = 1'b0;
         end else if (current_seq >= 0) begin
           arrays_read[current_seq] = 1'b1;
           if (job_reads[current_seq] == 0)
             mismatch($sformatf("job %0d reads an array at %h", current_seq, m_araddr));
         end
       end
-      if (m_awvalid && m_awready) reduce_close("record");
-      if (dut.accum_done) accum_check();
+      if (m_awvalid && m_awready) begin
+        reduce_close("record");
+        in_reduce = 1'b0;
+      end
+      if (dut.accum_done) begin
+        accum_check();
+        pass_read_seen = 1'b0;
+        reduce_open = 1'b1;
+        reduce_start = cycle;
+        reduce_results = '{default: 0};
+        reduce_gap = 0;
+        reduce_gap_index = 0;
+        reduce_last_result = cycle;
+        in_reduce = 1'b1;
+        accum_cycle = cycle;
+        host_event(EV_ACCUM, current_seq, job_pass);
+      end
     end else begin
       pass_read_seen = 1'b0;
+      in_reduce = 1'b0;
       reduce_open = 1'b0;
     end
   end
@@ -399,29 +658,11 @@ module tb_gv_msm;
     occupied = dut.u_reduce.occupied_q[b];
   endfunction
 
-  function automatic void accum_check();
-    int seq = current_seq;
-    int pid;
+  function automatic int bucket_compare(input int seq, input int pid, input bit show,
+                                        output int occupied_count);
     int shown = 0;
     int bad = 0;
-    int occupied_count = 0;
-    longint unsigned cycles = cycle - pass_first_read;
-
-    if (seq < 0) begin
-      mismatch("accum_done with no job running");
-      return;
-    end
-    if (job_status[seq] != 0 || job_check[seq] == 0) begin
-      $display("NOTE pass of job %0d with status %0d, buckets not checked", seq, job_status[seq]);
-      return;
-    end
-    if (passes_seen[seq] >= pass_total[seq]) begin
-      mismatch($sformatf(
-               "job %0d: pass %0d beyond its %0d windows", seq, passes_seen[seq], pass_total[seq]));
-      return;
-    end
-    pid = pass_base[seq] + passes_seen[seq];
-
+    occupied_count = 0;
     for (int b = 0; b < NB; b++) begin
       logic occupied;
       logic [FE-1:0] x, y;
@@ -431,7 +672,7 @@ module tb_gv_msm;
       occupied_count += occupied;
       if (occupied !== expected || (expected && (x !== exp_x[key] || y !== exp_y[key]))) begin
         bad++;
-        if (shown < MAX_SHOWN) begin
+        if (show && shown < MAX_SHOWN) begin
           shown++;
           if (expected)
             $display(
@@ -458,7 +699,46 @@ module tb_gv_msm;
         end
       end
     end
-    if (bad != 0)
+    return bad;
+  endfunction
+
+  // A pass that repeats the previous window is a retry, and buckets that an upset has touched
+  // are reported but do not fail the case, because the engine must catch them on its own.
+  function automatic void accum_check();
+    int seq = current_seq;
+    int pid, bad, occupied_count, dummy;
+    real rate;
+    longint unsigned cycles = cycle - pass_first_read;
+
+    if (seq < 0) begin
+      mismatch("accum_done with no job running");
+      return;
+    end
+    if (job_status[seq] != 0 || job_check[seq] == 0) begin
+      $display("NOTE pass of job %0d with status %0d, buckets not checked", seq, job_status[seq]);
+      return;
+    end
+    if (passes_seen[seq] >= pass_total[seq] && !job_upset[seq]) begin
+      mismatch($sformatf(
+               "job %0d: pass %0d beyond its %0d windows", seq, passes_seen[seq], pass_total[seq]));
+      return;
+    end
+    pid = pass_base[seq] + passes_seen[seq];
+
+    bad = passes_seen[seq] < pass_total[seq] ? bucket_compare(seq, pid, 1'b0, occupied_count) : NB;
+    if (bad != 0 && job_upset[seq] && passes_seen[seq] > 0 && bucket_compare(
+            seq, pid - 1, 1'b0, dummy
+        ) == 0) begin
+      $display("NOTE job %0d pass %0d repeats window %0d", seq, job_pass, pass_window[pid-1]);
+      pid--;
+      passes_seen[seq]--;
+      bad = 0;
+    end else if (bad != 0 && pass_upset) begin
+      $display("NOTE job %0d window %0d: %0d buckets differ after an upset", seq, pass_window[pid],
+               bad);
+      bad = 0;
+    end else if (bad != 0) begin
+      void'(bucket_compare(seq, pid, 1'b1, occupied_count));
       mismatch($sformatf(
                "job %0d window %0d: %0d of %0d buckets differ (%0d occupied, %0d expected)",
                seq,
@@ -468,70 +748,178 @@ module tb_gv_msm;
                occupied_count,
                pass_nocc[pid]
                ));
+    end
 
-    $display("RATE pass=%0d window=%0d adds=%0d cycles=%0d rate=%0.4f first_pass=%0d", pass_number,
-             pass_window[pid], pass_adds[pid], cycles,
-             cycles == 0 ? 0.0 : real'(pass_adds[pid]) / real'(cycles), passes_seen[seq] == 0);
+    rate = cycles == 0 ? 0.0 : real'(pass_adds[pid]) / real'(cycles);
+    $display(
+        "RATE pass=%0d window=%0d adds=%0d cycles=%0d rate=%0.4f first_pass=%0d mul_util=%0.3f reads_peak=%0d",
+        pass_number, pass_window[pid], pass_adds[pid], cycles, rate, passes_seen[seq] == 0,
+        cycles == 0 ? 0.0 : real'(pass_mul_cycles) / real'(cycles), u_mem.window_peak);
+    if (job_rate.exists(seq) && passes_seen[seq] > 0 && !pass_upset && rate < job_rate[seq])
+      mismatch($sformatf(
+               "job %0d window %0d: rate %0.4f below the target %0.4f",
+               seq,
+               pass_window[pid],
+               rate,
+               job_rate[seq]
+               ));
     passes_seen[seq]++;
     pass_number++;
-    pass_read_seen = 1'b0;
-    reduce_open = 1'b1;
-    reduce_start = cycle;
   endfunction
 
   // RECORD CHECK
-  task automatic check_record(input int slot);
+  function automatic string outcome_name(input int outcome);
+    case (outcome)
+      OUT_CORRECTED: return "corrected";
+      OUT_RETRIED: return "retried";
+      OUT_FLAGGED: return "flagged";
+      default: return "escape";
+    endcase
+  endfunction
+
+  // Returns the status of the record in host memory.
+  task automatic check_record(input int slot, output int status);
     int seq = job_of_slot[slot];
     longint unsigned addr = cring_base + slot * RECORD_BYTES;
+    logic [AXI_DATA_BITS-1:0] seen[RECORD_BEATS];
+    logic [AXI_DATA_BITS-1:0] retry_mask = '0;
     int bad = 0;
+    int retries;
+    bit result_bad = 1'b0;
+
+    for (int i = 0; i < RECORD_BEATS; i++) seen[i] = u_mem.read_beat(addr + i * BEAT_BYTES);
+    status  = int'(seen[0][3:0]);
+    retries = int'(seen[0][8*REC_RETRIES+:32]);
     if (job_check[seq] == 0) return;
-    for (int i = 0; i < RECORD_BEATS; i++) begin
-      logic [AXI_DATA_BITS-1:0] seen = u_mem.read_beat(addr + i * BEAT_BYTES);
-      logic [AXI_DATA_BITS-1:0] want = rec_beat[seq*RECORD_BEATS+i];
-      logic [AXI_DATA_BITS-1:0] mask = '1;
-      if (i == 0) mask[31:0] = rec_mask[seq];
-      if ((seen & mask) !== (want & mask)) begin
-        bad++;
-        $display("RECORD job=%0d beat=%0d expected %h", seq, i, want);
-        $display("RECORD job=%0d beat=%0d seen     %h", seq, i, seen);
+    foreach (upsets[i])
+      if (upsets[i].seq == seq && !upsets[i].done)
+        mismatch($sformatf("job %0d: an upset for pass %0d was never applied", seq, upsets[i].pass
+                 ));
+    if (job_outcome[seq] != OUT_EXACT) retry_mask[8*REC_RETRIES+:32] = '1;
+
+    // OK RECORD AS THE MODEL HAS IT
+    if (job_outcome[seq] == OUT_EXACT || status == 0) begin
+      for (int i = 0; i < RECORD_BEATS; i++) begin
+        logic [AXI_DATA_BITS-1:0] want = rec_beat[seq*RECORD_BEATS+i];
+        logic [AXI_DATA_BITS-1:0] mask = '1;
+        if (i == 0) mask[31:0] = rec_mask[seq];
+        if (i == 0) mask &= ~retry_mask;
+        if ((seen[i] & mask) !== (want & mask)) begin
+          bad++;
+          if (i >= 1) result_bad = 1'b1;
+          $display("RECORD job=%0d beat=%0d expected %h", seq, i, want);
+          $display("RECORD job=%0d beat=%0d seen     %h", seq, i, seen[i]);
+        end
       end
     end
+
+    // OUTCOME OF A JOB WITH AN UPSET
+    if (job_outcome[seq] != OUT_EXACT) begin
+      int outcome;
+      if (status == 0) outcome = result_bad ? OUT_ANY : retries == 0 ? OUT_CORRECTED : OUT_RETRIED;
+      else if (status == header("ST_PERM_FAULT")) begin
+        outcome = OUT_FLAGGED;
+        bad = 0;
+        if (seen[0][127:32] !== rec_beat[seq*RECORD_BEATS][127:32] || seen[0][255:160] !== '0 ||
+            seen[1] !== '0 || seen[2] !== '0 || seen[3] !== '0) begin
+          bad++;
+          $display("RECORD job=%0d permanent fault record %h %h", seq, seen[0], seen[1]);
+        end
+      end else begin
+        outcome = -1;
+        bad++;
+        $display("RECORD job=%0d status %0d after an upset", seq, status);
+      end
+      $display("OUTCOME job=%0d class=%s status=%0d retries=%0d upset=%0d", seq,
+               outcome < 0 ? "other" : outcome_name(outcome), status, retries, job_upset[seq]);
+      if (outcome == OUT_ANY)
+        mismatch($sformatf("job %0d: escape, a wrong sum reported as OK", seq));
+      else if (outcome >= 0 && job_outcome[seq] != OUT_ANY && outcome != job_outcome[seq] &&
+               !(job_outcome[seq] == OUT_OK && outcome <= OUT_RETRIED))
+        mismatch($sformatf(
+                 "job %0d: %s, expected %s",
+                 seq,
+                 outcome_name(
+                     outcome
+                 ),
+                 job_outcome[seq] == OUT_OK ? "a correct sum" : outcome_name(
+                     job_outcome[seq]
+                 )
+                 ));
+    end
     if (bad != 0) mismatch($sformatf("job %0d: completion record differs", seq));
-    if (job_status[seq] == 0 && job_reads[seq] != 0 && passes_seen[seq] != pass_total[seq])
+    if (status == 0 && job_status[seq] == 0 && job_reads[seq] != 0 &&
+        passes_seen[seq] != pass_total[seq])
       mismatch($sformatf(
                "job %0d: %0d passes ended, expected %0d", seq, passes_seen[seq], pass_total[seq]));
     if (job_status[seq] == 0 && job_reads[seq] != 0 && !arrays_read[seq])
       mismatch($sformatf("job %0d completed without reading its arrays", seq));
   endtask
 
-  // INTERRUPT CAUSES
-  function automatic void irq_check(input int unsigned bits, input int done_count,
-                                    input int error_count, input int pfault_count,
-                                    inout int unsigned seen);
-    if ((bits & IRQ_DONE) != 0 && done_count == 0) mismatch("IRQ_STATUS.DONE with no OK record");
-    if ((bits & IRQ_ERROR) != 0 && error_count == 0)
-      mismatch("IRQ_STATUS.ERROR with no failed record");
-    if ((bits & IRQ_PFAULT) != 0 && pfault_count == 0)
-      mismatch("IRQ_STATUS.PFAULT with no permanent fault");
-    if ((bits & IRQ_WERR) != 0) mismatch("IRQ_STATUS.WERR");
-    seen |= bits;
-  endfunction
+  // FAULT COUNTERS OF A PHASE
+  string count_name[$];
+  int unsigned count_addr[$], count_start[$];
+  int count_min[$], count_max[$];
+
+  task automatic counters_check();
+    foreach (count_name[i]) begin
+      int unsigned value;
+      reg_read(count_addr[i], value);
+      value -= count_start[i];
+      $display("COUNT %s=%0d", count_name[i], value);
+      if (value < count_min[i] || (count_max[i] >= 0 && value > count_max[i]))
+        mismatch(
+            $sformatf(
+            "%s counted %0d, expected %0d to %0d", count_name[i], value, count_min[i], count_max[i]
+            ));
+    end
+  endtask
+
+  // HALTED RING
+  // The ring must stay put while a halt flag is set, and resume once the host clears it.
+  task automatic halt_check(input int unsigned flag, input int seq, input int unsigned head);
+    int unsigned value, new_head;
+    int reads_before;
+    reg_read(REG_STATUS, value);
+    if ((value & flag) == 0 || (value & STATUS_HALTED) == 0)
+      mismatch($sformatf("job %0d: STATUS %h, expected the flag %h and HALTED", seq, value, flag));
+    reads_before = desc_reads;
+    repeat (HALT_HOLD) @(posedge clk);
+    reg_read(REG_RING_HEAD, new_head);
+    if (desc_reads != reads_before || new_head != head)
+      mismatch($sformatf(
+               "ring moved while halted: %0d descriptor reads, head %0d to %0d",
+               desc_reads - reads_before,
+               head,
+               new_head
+               ));
+    if (flag == STATUS_WERR) begin
+      u_mem.remove_errors(cring_base + head * RECORD_BYTES, cring_base + (head + 1) * RECORD_BYTES);
+      job_werr[seq] = 1'b0;
+    end
+    reg_write(REG_STATUS, flag);
+    reg_read(REG_STATUS, value);
+    if ((value & (flag | STATUS_HALTED)) != 0)
+      mismatch($sformatf("STATUS %h after the host cleared %h", value, flag));
+    $display("NOTE ring halted for job %0d and resumed after the host cleared %h", seq, flag);
+  endtask
 
   // PHASE
+  localparam int HALT_HOLD = 2000;
   int phase_jobs[$];
   int phase_log2, phase_reset, phase_abort;
 
   task automatic run_phase();
     int unsigned value, irq_bits, head, new_head, tail;
+    int unsigned owed = 0;  // causes of completions whose bit has not been read yet
+    int unsigned ctrl = CTRL_ENABLE;
     int posted = 0;
     int done = 0;
-    int expect_done = 0;
-    int expect_error = 0;
-    int expect_pfault = 0;
-    int unsigned seen_bits = 0;
     longint unsigned start = 0;
     bit started = 1'b0;
     bit aborted = 1'b0;
+    bit disabled = 1'b0;
+    int disable_hold = 0;
     int size = 1 << phase_log2;
 
     ring_mask = size - 1;
@@ -545,15 +933,18 @@ module tb_gv_msm;
     reg_read(REG_RING_LOG2, value);
     if (value != phase_log2) mismatch($sformatf("RING_LOG2 reads %0d", value));
     reg_write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_PFAULT | IRQ_WERR);
-    reg_write(REG_CTRL, CTRL_ENABLE);
+    reg_write(REG_CTRL, ctrl);
     reg_read(REG_RING_HEAD, head);
     reg_read(REG_RING_TAIL, tail);
-    if (head != 0 || tail != 0) mismatch($sformatf("ring starts at head %0d tail %0d", head, tail));
-    head = 0;
-    tail = 0;
+    if (head != tail) mismatch($sformatf("ring starts at head %0d tail %0d", head, tail));
+    foreach (count_addr[i]) reg_read(count_addr[i], count_start[i]);
+    head &= ring_mask;
+    tail = head;
 
     while (done < phase_jobs.size()) begin
       int limit = POLL_CYCLES;
+      int act;
+      int unsigned kinds = 0;
 
       // POST WHILE THERE IS ROOM
       while (posted < phase_jobs.size() && ((tail + 1) & ring_mask) != head) begin
@@ -566,7 +957,10 @@ module tb_gv_msm;
         tail = (tail + 1) & ring_mask;
         reg_write(REG_RING_TAIL, tail);
         posted++;
-        if (!started) start = cycle;
+        if (!started) begin
+          start = cycle;
+          host_event(EV_START, 0, 0);
+        end
         started = 1'b1;
       end
 
@@ -575,10 +969,10 @@ module tb_gv_msm;
         limit = int'(start + phase_abort - cycle) < limit ? int'(start + phase_abort - cycle) : limit;
       if (phase_reset != 0 && start + phase_reset > cycle)
         limit = int'(start + phase_reset - cycle) < limit ? int'(start + phase_reset - cycle) : limit;
-      for (int i = 0; i < limit && !irq; i++) @(posedge clk);
+      for (int i = 0; i < limit && !irq && action_due() < 0; i++) @(posedge clk);
 
       if (phase_abort != 0 && !aborted && cycle >= start + phase_abort) begin
-        reg_write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT);
+        reg_write(REG_CTRL, ctrl | CTRL_ABORT);
         aborted = 1'b1;
       end
       if (phase_reset != 0 && cycle >= start + phase_reset) begin
@@ -588,44 +982,96 @@ module tb_gv_msm;
         return;
       end
 
+      // TIMED HOST ACTIONS
+      act = action_due();
+      while (act >= 0) begin
+        actions[act].done = 1'b1;
+        case (actions[act].kind)
+          ACT_ABORT: begin
+            $display("NOTE abort at cycle %0d, job %0d pass %0d", cycle, current_seq, job_pass);
+            reg_write(REG_CTRL, ctrl | CTRL_ABORT);
+            host_event(EV_ABORT, 0, 0);
+          end
+          ACT_DISABLE: begin
+            $display("NOTE CTRL.ENABLE cleared at cycle %0d, job %0d", cycle, current_seq);
+            ctrl = 0;
+            reg_write(REG_CTRL, ctrl);
+            disabled = 1'b1;
+            disable_hold = actions[act].hold;
+          end
+          default: begin
+            $display("NOTE reset at cycle %0d, job %0d pass %0d, %0d of %0d jobs completed", cycle,
+                     current_seq, job_pass, done, phase_jobs.size());
+            apply_reset(16);
+            return;
+          end
+        endcase
+        act = action_due();
+      end
+
       // COMPLETIONS
+      // Each completion must show its cause in the IRQ_STATUS read before or after the HEAD
+      // read that shows it, and no cause may appear without a completion.
       reg_read(REG_IRQ_STATUS, irq_bits);
+      if (irq_bits != 0) reg_write(REG_IRQ_STATUS, irq_bits);
       reg_read(REG_RING_HEAD, new_head);
       if (new_head > ring_mask) mismatch($sformatf("RING_HEAD %0d outside the ring", new_head));
+      if ((owed & ~irq_bits) != 0)
+        mismatch($sformatf("completion raised no IRQ_STATUS bit %h", owed & ~irq_bits));
       while (head != (new_head & ring_mask) && done < phase_jobs.size()) begin
         int seq = job_of_slot[head];
-        check_record(head);
-        case (job_status[seq])
-          0: expect_done++;
-          5: begin
-            expect_error++;
-            expect_pfault++;
-          end
-          default: expect_error++;
-        endcase
+        int status;
+        check_record(head, status);
+        if (status == 0) kinds |= IRQ_DONE;
+        else kinds |= IRQ_ERROR;
+        if (status == header("ST_PERM_FAULT")) begin
+          kinds |= IRQ_PFAULT;
+          head = (head + 1) & ring_mask;
+          done++;
+          halt_check(STATUS_PFAULT, seq, head);
+          continue;
+        end
         head = (head + 1) & ring_mask;
         done++;
       end
+      if ((irq_bits & IRQ_WERR) != 0) begin
+        int seq = job_of_slot[head];
+        if (!job_werr.exists(seq) || !job_werr[seq])
+          mismatch($sformatf("IRQ_STATUS.WERR for job %0d", seq));
+        else halt_check(STATUS_WERR, seq, head);
+      end
+      if ((irq_bits & ~(owed | kinds | IRQ_WERR)) != 0)
+        mismatch($sformatf("IRQ_STATUS %h with no completion of that kind", irq_bits));
+      owed = kinds & ~irq_bits;
 
-      // A cause may belong to a completion that HEAD shows only on a later poll, so the
-      // check is against every completion of the phase so far.
-      irq_check(irq_bits, expect_done, expect_error, expect_pfault, seen_bits);
-      if (irq_bits != 0) begin
-        reg_write(REG_IRQ_STATUS, irq_bits);
+      // RING STOPPED BY THE HOST
+      if (disabled) begin
+        reg_read(REG_STATUS, value);
+        if ((value & STATUS_BUSY) == 0) begin
+          int reads_before = desc_reads;
+          int unsigned held_head;
+          repeat (disable_hold) @(posedge clk);
+          reg_read(REG_RING_HEAD, held_head);
+          if (desc_reads != reads_before || held_head != new_head)
+            mismatch("descriptor fetched with CTRL.ENABLE clear");
+          ctrl = CTRL_ENABLE;
+          reg_write(REG_CTRL, ctrl);
+          disabled = 1'b0;
+          $display("NOTE CTRL.ENABLE set again at cycle %0d, head %0d", cycle, held_head);
+        end
       end
     end
 
     // QUIET RING
+    foreach (actions[i])
+      if (!actions[i].done) mismatch($sformatf("host action %0d of the phase was never taken", i));
     repeat (8) @(posedge clk);
     reg_read(REG_IRQ_STATUS, irq_bits);
-    irq_check(irq_bits, expect_done, expect_error, expect_pfault, seen_bits);
+    if ((owed & ~irq_bits) != 0)
+      mismatch($sformatf("completion raised no IRQ_STATUS bit %h", owed & ~irq_bits));
+    if ((irq_bits & ~owed) != 0)
+      mismatch($sformatf("IRQ_STATUS %h with no completion of that kind", irq_bits));
     if (irq_bits != 0) reg_write(REG_IRQ_STATUS, irq_bits);
-    if (expect_done != 0 && (seen_bits & IRQ_DONE) == 0)
-      mismatch("OK records raised no IRQ_STATUS.DONE");
-    if (expect_error != 0 && (seen_bits & IRQ_ERROR) == 0)
-      mismatch("failed records raised no IRQ_STATUS.ERROR");
-    if (expect_pfault != 0 && (seen_bits & IRQ_PFAULT) == 0)
-      mismatch("a permanent fault raised no IRQ_STATUS.PFAULT");
     repeat (4) @(posedge clk);
     if (irq) mismatch("irq_o high after every cause was cleared");
     reg_read(REG_RING_HEAD, head);
@@ -633,6 +1079,19 @@ module tb_gv_msm;
     reg_read(REG_STATUS, value);
     if ((value & (STATUS_BUSY | STATUS_HALTED)) != 0)
       mismatch($sformatf("STATUS %h after the ring", value));
+    counters_check();
+    perf_report();
+  endtask
+
+  // PERFORMANCE COUNTERS
+  task automatic perf_report();
+    int unsigned busy, adds, batches, slots;
+    reg_read(REG_PERF_BUSY, busy);
+    reg_read(REG_PERF_ADDS, adds);
+    reg_read(REG_PERF_BATCHES, batches);
+    reg_read(REG_PERF_SLOTS, slots);
+    $display("PERF busy=%0d adds=%0d batches=%0d slots=%0d slots_per_busy_cycle=%0.3f", busy, adds,
+             batches, slots, busy == 0 ? 0.0 : real'(slots) / real'(busy));
   endtask
 
   // IDENTIFICATION
@@ -670,6 +1129,24 @@ module tb_gv_msm;
       mismatch($sformatf("PARAM1 reads %h", value));
   endtask
 
+  function automatic void add_upset(input int n[10]);
+    upset_t upset;
+    upset.seq = n[0];
+    upset.pass = n[1];
+    upset.mul = n[2] != 0;
+    upset.from_accum = n[3] != 0;
+    upset.by_cycle = n[4] != 0;
+    upset.n = n[5];
+    upset.bucket = n[6];
+    upset.client = n[7];
+    upset.bit0 = n[8];
+    upset.bit1 = n[9];
+    upset.done = 1'b0;
+    upset.count = 0;
+    upset.last = '0;
+    upsets.push_back(upset);
+  endfunction
+
   // CASE FILE
   initial begin : script
     string path, word;
@@ -678,11 +1155,33 @@ module tb_gv_msm;
     longint unsigned lo, hi, addr;
     logic [AXI_DATA_BITS-1:0] beat, beat1;
     int seq, reads, status, check, nocc, window, adds, resp;
+    int n[10];
     logic [31:0] mask;
     logic [FE-1:0] x, y;
-    int bucket;
+    int  bucket;
+    real target;
 
     if (!$value$plusargs("case=%s", path)) finish_test("no +case=FILE");
+
+    // One more upset from the command line, in the fields of an upset line, comma separated.
+    if ($value$plusargs("upset=%s", word)) begin
+      code = $sscanf(
+          word,
+          "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d",
+          n[0],
+          n[1],
+          n[2],
+          n[3],
+          n[4],
+          n[5],
+          n[6],
+          n[7],
+          n[8],
+          n[9]
+      );
+      if (code != 10) finish_test($sformatf("bad +upset=%s", word));
+      add_upset(n);
+    end
     fd = $fopen(path, "r");
     if (fd == 0) finish_test($sformatf("cannot open %s", path));
     load_header();
@@ -727,6 +1226,12 @@ module tb_gv_msm;
           code = $fscanf(fd, "%d %h %h %d %d", phase_log2, dring_base, cring_base, phase_reset,
                          phase_abort);
           phase_jobs.delete();
+          actions.delete();
+          count_name.delete();
+          count_addr.delete();
+          count_start.delete();
+          count_min.delete();
+          count_max.delete();
         end
         "job": begin
           code = $fscanf(fd, "%d %d %d %d %h %h", seq, reads, status, check, beat, beat1);
@@ -735,9 +1240,60 @@ module tb_gv_msm;
           job_reads[seq] = reads;
           job_status[seq] = status;
           job_check[seq] = check;
+          job_outcome[seq] = OUT_EXACT;
+          job_upset[seq] = 1'b0;
           pass_base[seq] = pass_next;
           pass_total[seq] = 0;
           phase_jobs.push_back(seq);
+        end
+        "jobx": begin
+          code = $fscanf(fd, "%d %d %d", seq, n[0], n[1]);
+          job_outcome[seq] = n[0];
+          job_werr[seq] = n[1] != 0;
+        end
+        "rate": begin
+          code = $fscanf(fd, "%d %f", seq, target);
+          job_rate[seq] = target;
+        end
+        "upset": begin
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d",
+              n[0],
+              n[1],
+              n[2],
+              n[3],
+              n[4],
+              n[5],
+              n[6],
+              n[7],
+              n[8],
+              n[9]
+          );
+          if (code != 10) finish_test("bad upset line in the case file");
+          add_upset(n);
+        end
+        "act": begin
+          action_t action;
+          code = $fscanf(fd, "%d %d %d %d %d %d", n[0], n[1], n[2], n[3], n[4], n[5]);
+          action.kind = n[0];
+          action.seq = n[1];
+          action.pass = n[2];
+          action.event_kind = n[3];
+          action.delay = n[4];
+          action.hold = n[5];
+          action.armed = 1'b0;
+          action.done = 1'b0;
+          action.due = 0;
+          actions.push_back(action);
+        end
+        "count": begin
+          code = $fscanf(fd, "%s %d %d", word, n[0], n[1]);
+          count_name.push_back(word);
+          count_addr.push_back(header(word));
+          count_start.push_back(0);
+          count_min.push_back(n[0]);
+          count_max.push_back(n[1]);
         end
         "record": begin
           code = $fscanf(fd, "%d %h", seq, mask);

@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import json
+import pathlib
+import random
+import subprocess
+import sys
+import threading
+import time
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+CASES = ROOT / "dv" / "tests" / "cases"
+PLANS = {
+    "campaign": CASES / "upset_campaign_bls.json",
+    "reduce": CASES / "upset_sweep_doubling.json",
+}
+CORRECT = ("corrected", "retried")
+TARGET_PERCENT = 99.0
+TAIL_CYCLES = 400
+
+
+def field_bits(case):
+    sys.path.insert(0, str(ROOT / "dv" / "model"))
+    import msm_model
+
+    build = case["build"]
+    return msm_model.Engine(build["curve"], build["window_bits"], build["batch_max"]).fe
+
+
+def generate(path, out):
+    data = out / "data" / "case.txt"
+    if data.exists() and data.stat().st_mtime > path.stat().st_mtime:
+        return
+    gen = subprocess.run([sys.executable, str(ROOT / "dv" / "model" / "gen_case.py"), str(path), str(out / "data")],
+                         capture_output=True, text=True, cwd=ROOT)
+    if gen.returncode != 0:
+        sys.exit(f"case generation failed:\n{gen.stdout}{gen.stderr}")
+
+
+def simulate(case, path, out, work, upset, simulator, timeout):
+    cmd = run_tests.sim_command(case, path, work, simulator)
+    cmd = [f"+case={out / 'data' / 'case.txt'}" if arg.startswith("+case=") else arg for arg in cmd]
+    if upset:
+        cmd += ["--plusarg", f"+upset={upset}"]
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "run.log"
+    with log.open("w") as handle:
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        try:
+            code = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"no result within {timeout} s\n")
+            code = None
+    lines = log.read_text(errors="replace").splitlines()
+    if code != 0:
+        lines.append(f"EXIT {code}")
+    return lines
+
+
+def calibrate(case, path, out, simulator, timeout):
+    """Length of the clean trial from its first read to its record, and its reduction results."""
+    saved = out / "calibration.json"
+    if saved.exists() and saved.stat().st_mtime > (out / "data" / "case.txt").stat().st_mtime:
+        return json.loads(saved.read_text())
+    lines = simulate(case, path, out, out / "clean", "", simulator, timeout)
+    if "TEST PASSED" not in lines or lines[-1].startswith("EXIT"):
+        sys.exit(f"the clean run fails, see {out / 'clean' / 'run.log'}")
+    rate = dict(word.split("=", 1) for word in next(line for line in lines if line.startswith("RATE")).split()[1:])
+    reduce = dict(word.split("=", 1) for word in [line for line in lines if line.startswith("REDUCE")][-1].split()[1:])
+    accum = int(rate["cycles"])
+    results = [int(n) for n in reduce["results"].split(",")]
+    # The last few hundred cycles hold no multiplier result, so upsets are drawn before them.
+    calibration = {"length": accum + int(reduce["cycles"]) - TAIL_CYCLES, "reduce_results": results[2]}
+    saved.write_text(json.dumps(calibration))
+    return calibration
+
+
+def draw(plan, trial, seed, calibration, fe, bucket_bits):
+    """One upset in the fields of the testbench's upset line, and its description."""
+    rng = random.Random(f"{plan}:{seed}:{trial}")
+    if plan == "reduce":
+        bit = rng.randrange(fe)
+        return f"0,0,1,1,0,{trial + 1},-1,2,{bit},-1", f"reduction result {trial + 1} bit {bit}"
+    cycle = rng.randrange(calibration["length"])
+    if rng.getrandbits(1):
+        bit = rng.randrange(fe)
+        return f"0,0,1,0,1,{cycle},-1,-1,{bit},-1", f"multiplier cycle {cycle} bit {bit}"
+    bit = rng.randrange(bucket_bits)
+    pick = rng.randrange(1 << 30)
+    return f"0,0,0,0,1,{cycle},{-1 - pick},-1,{bit},-1", f"bucket cycle {cycle} bit {bit}"
+
+
+def verdict(lines):
+    outcome = next((line for line in lines if line.startswith("OUTCOME")), "")
+    kind = dict(word.split("=", 1) for word in outcome.split()[1:]).get("class", "no record")
+    applied = any(line.startswith("UPSET") for line in lines)
+    passed = "TEST PASSED" in lines and not any(line.startswith("EXIT") for line in lines)
+    if kind == "escape":
+        return "escape"
+    if not applied:
+        return "not applied"
+    if kind in CORRECT + ("flagged",) and passed:
+        return kind
+    failure = next((line for line in lines if line.startswith(("TEST FAILED", "no result", "EXIT"))), kind)
+    return f"failed ({failure})"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--plan", choices=sorted(PLANS), default="campaign")
+    parser.add_argument("--trials", type=int, default=1000)
+    parser.add_argument("--first", type=int, default=0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=None)
+    parser.add_argument("--out", default=str(ROOT / "build" / "upsets"))
+    parser.add_argument("--sim", choices=("poppy", "verilator"), default="poppy")
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    path = PLANS[args.plan]
+    case = json.loads(path.read_text())
+    out = pathlib.Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    fe = field_bits(case)
+    bucket_bits = 72 * ((2 * fe + 63) // 64)
+
+    # JOB DATA AND CLEAN RUN
+    generate(path, out)
+    calibration = calibrate(case, path, out, args.sim, args.timeout)
+    trials = range(args.first, args.first + args.trials)
+    if args.plan == "reduce":
+        trials = range(args.first, min(args.first + args.trials, calibration["reduce_results"]))
+    print(f"{args.plan}: {len(trials)} trials of {path.name}, clean trial {calibration['length']} cycles, "
+          f"{calibration['reduce_results']} reduction results", flush=True)
+
+    # TRIALS, ONE SHARD PER WORKER
+    local = threading.local()
+    shards = iter(range(1 << 16))
+    lock = threading.Lock()
+
+    def trial_run(trial):
+        if not hasattr(local, "shard"):
+            with lock:
+                local.shard = next(shards)
+        upset, what = draw(args.plan, trial, args.seed, calibration, fe, bucket_bits)
+        start = time.time()
+        lines = simulate(case, path, out, out / f"shard{local.shard}", upset, args.sim, args.timeout)
+        result = verdict(lines)
+        if result != "corrected":
+            (out / f"trial{trial}.log").write_text("\n".join(lines) + "\n")
+        return trial, what, result, time.time() - start
+
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for trial, what, result, seconds in pool.map(trial_run, trials):
+            key = result.split(" (")[0]
+            counts[key] = counts.get(key, 0) + 1
+            mark = "ESCAPE " if result == "escape" else ""
+            print(f"{mark}trial {trial} {what}: {result} ({seconds:.0f} s)", flush=True)
+
+    # SUMMARY
+    total = len(trials)
+    correct = sum(counts.get(kind, 0) for kind in CORRECT)
+    percent = 100.0 * correct / total if total else 0.0
+    parts = ", ".join(f"{kind} {count}" for kind, count in sorted(counts.items()))
+    print(f"summary: {total} trials, {parts}, {percent:.1f} percent correct sums (target {TARGET_PERCENT:.0f})")
+    bad = counts.get("escape", 0) + counts.get("failed", 0) + counts.get("not applied", 0)
+    return 1 if bad or percent < TARGET_PERCENT or total == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
