@@ -11,7 +11,7 @@ RTL_F := rtl/gv_msm.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test sweep elab formal curves-check lint-verilator lint-slang clean
+.PHONY: all lint test sweep upsets elab formal mutants curves-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -33,6 +33,10 @@ lint-slang:
 test:
 	$(PYTHON) -m pytest -q dv/model
 	$(PYTHON) dv/run_tests.py --suite ci --jobs $(JOBS) --out $(BUILD)/tests
+	$(PYTHON) dv/upsets.py --trials 20 --jobs $(JOBS) --out $(BUILD)/upsets20
+
+upsets:
+	$(PYTHON) dv/upsets.py --trials 1000 --jobs $(JOBS) --out $(BUILD)/upsets
 
 sweep:
 	$(PYTHON) dv/run_tests.py --suite sweep --jobs $(JOBS) --out $(BUILD)/sweep
@@ -41,6 +45,10 @@ sweep:
 elab:
 	$(call ELAB_CHECK,gv_msm,$(RTL_F),)
 	$(call ELAB_CHECK,gv_msm_f96,$(RTL_F),syn/gv_msm_f96.sv)
+
+# MUTATION CHECK
+mutants:
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs 4
 
 # PROOFS
 formal:
