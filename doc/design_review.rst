@@ -26,9 +26,11 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
      - The busy bit is set in the lookup cycle for every outcome and cleared
        only when gv_reduce reports the bucket's write as landed. The pass ends
        only after every write has landed.
-     - pp_back_to_back, same_bucket_all, rate_same_bucket_bls (sweep), the
-       bucket check after every accumulation in every case, and the
-       scheduler's assertion that no bucket is read with a write in flight
+     - pp_back_to_back, same_bucket_all, park_same_bucket_runs,
+       rate_same_bucket_bls, the bucket check after every accumulation in
+       every case, the scheduler's assertion that no bucket is read with a
+       write in flight, and ``make formal`` (read_no_write_in_flight, bounded
+       to depth 20, and 24 in the narrowed environment)
    * - DR2
      - A release and a park of the same bucket race in the parking slot: Q
        sees B busy, B's write lands and finds nothing parked, then Q is parked
@@ -38,9 +40,12 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
      - Busy bit and parking slot live in one bucket table. Lookups, parks,
        pairs and releases pass through one table stage in order, with
        forwarding.
-     - same_bucket_all, pp_back_to_back, the scheduler's claim and
-       conservation assertions in every case. The SymbiYosys proof is not
-       yet in the project.
+     - ``make formal``: conservation, conflict freedom and the park/release
+       property bounded to depth 20 (24 narrowed), covers of park, pair,
+       release of a parked point and full-store wait, and their simulation
+       twins. Also park_same_bucket_runs, park_same_bucket_runs_bls,
+       few_buckets and the scheduler's claim and conservation assertions in
+       every case
    * - DR3
      - A total equal to the identity sends ZZ*ZZZ = 0 to the inverter, fails
        the conversion twice and ends valid input as a permanent fault.
@@ -56,7 +61,8 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
      - major
      - Pairs are classified like bucket additions. Equal points double,
        opposite points cancel, both entries are freed and nothing re-enters.
-     - pp_bucket_path, pp_back_to_back, identity_neg_pairs, the assertions
+     - pp_bucket_path, pp_back_to_back, park_same_bucket_runs (P + P and
+       P + -P through the parking path), identity_neg_pairs, the assertions
        that no identity enters a batch and that no zero reaches the
        inverter
    * - DR5
@@ -68,7 +74,11 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
      - Equal x doubles only if the y values are equal and cancels only if they
        sum to zero. Any other case marks the window failed, and the window is
        retried.
-     - top-level upset cases are not yet in the suite
+     - upset_reduce_doubling, upset_mul_paths, upset_bucket_single,
+       upset_bucket_double, upset_bls, and one run of
+       ``dv/upsets.py --plan reduce`` that put an upset on each of the 207
+       reduction results of a window whose running sum doubles (207 correct
+       sums, no escape)
    * - DR6
      - The landing storage had room for only the 16 bursts in flight, so the
        group being assembled left 12 in flight. On single-port macros it also
@@ -77,7 +87,9 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
      - 24 bursts of landing storage, freed element by element, one 1R1W RAM
        per point beat and one for scalars, so that a beat is written every
        cycle while elements are read out.
-     - rate_uniform_bls prints the peak reads in flight (24)
+     - rate_uniform_bls prints the peak reads in flight (24), and the
+       synthesis report lists the landing RAMs as fakeregfile tiles
+       (``make synth``)
    * - DR7
      - The upset campaign and the 2^14-point measurements had no run-time
        budget. 1,000 two-window trials at 381 bits take hours in one process.
@@ -85,7 +97,8 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
      - A trial is one window pass of a 2^14-point job. ``make upsets`` runs the
        full campaign sharded on every core, outside the per-landing CI, and
        ``make test`` runs a fixed 20-trial slice.
-     - not yet built
+     - ``make upsets`` (1,000 trials, sharded) and the 20-trial slice in
+       ``make test``
    * - DR8
      - The inverter bound of 1,536 cycles is looser than three batch contexts
        allow. Close-to-retire then exceeds 3,100 cycles and the uniform rate
