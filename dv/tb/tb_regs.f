@@ -1,0 +1,5 @@
+-F ../../rtl/gv_msm.f
+-I../../rtl/include
+tb_axi_mem.sv
+tb_gv_msm_regs.sv
+tb_regs.c
