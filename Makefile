@@ -11,7 +11,7 @@ RTL_F := rtl/gv_msm.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test sweep upsets elab formal mutants curves-check lint-verilator lint-slang clean
+.PHONY: all lint test sweep upsets elab formal mutants coverage curves-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -45,6 +45,10 @@ sweep:
 elab:
 	$(call ELAB_CHECK,gv_msm,$(RTL_F),)
 	$(call ELAB_CHECK,gv_msm_f96,$(RTL_F),syn/gv_msm_f96.sv)
+
+# COVERAGE
+coverage:
+	$(PYTHON) dv/coverage.py --out $(BUILD)/coverage --jobs $(JOBS)
 
 # MUTATION CHECK
 mutants:

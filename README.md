@@ -66,31 +66,57 @@ Subgroup membership of the points is not checked. It is the host's job.
 The test command is:
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
 `make lint` runs Verilator and slang on the full-size build and on the
 96-bit layout build and checks the generated curve table. `make test` runs
-the model's self-tests and every case of the `ci` suite in
-`dv/tests/cases`, and `make elab` runs the synthesis lint. `make sweep` runs
-the parameter sweep cases, and `make synth` synthesizes and times the
-full-size design. `.ci/run` installs the Python packages and runs the test
-command. Cases listed in `dv/tests/known_issues.txt` still run and are
-reported, but do not fail the suite.
+the model's self-tests, every case of the `ci` suite in `dv/tests/cases` and
+a 20-trial slice of the upset campaign, and `make elab` runs the synthesis
+lint. `make formal` runs the bounded proof of the scheduler with its
+simulation twins, and `make mutants` runs 30 planted faults, each against
+the case that kills it. `.ci/run` installs the Python packages and runs the
+test command.
+Cases listed in `dv/tests/known_issues.txt` still run and are reported, but
+do not fail the suite.
+
+Other targets run outside the per-landing check:
+
+| target | what it does |
+| --- | --- |
+| `make sweep` | parameter sweep cases (field widths, windows, batches) |
+| `make upsets` | the full campaign of 1,000 single-bit upsets, sharded on every core |
+| `make coverage` | line, branch and cover-point coverage of the ci cases under Verilator |
+| `make synth`, `make synth-f96` | synthesis and timing of the full-size and the layout build |
+
+The tools behind these targets, their versions and their scripts are listed
+in `tools/README.rst`.
 
 ## Measured results
 
+Every figure below was measured by the make target in its last column, on
+the commit that carries this README. Rates follow the definitions in
+`doc/interface.rst` (a pass after the job's first pass, 200 cycles of memory
+latency, backpressure on 25 percent of cycles on every channel).
+
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
-| uniform accumulation rate, 2^14 points, 381 bits | 0.126 additions per cycle | 0.15 | `make test` (rate_uniform_bls) |
-| reduction of one 13-bit window, 381 bits | about 124,000 cycles | | `make test` (rate_uniform_bls) |
-| multiplier latency, 381 bits | 33 cycles | at most 48 | unit_fmul_bls in `make test` |
-| single inversion, 381 bits | 1,170 cycles | at most 2,000 | unit_finv_bls_b256 in `make test` |
+| uniform accumulation rate, 2^14 points, 381 bits, 13-bit windows, batches of 256 | 0.1655 additions per cycle (multiplier busy 79 percent) | 0.15 | `make test` (rate_uniform_bls) |
+| same-bucket accumulation rate, same conditions | 0.1295 additions per cycle | 0.075 | `make test` (rate_same_bucket_bls) |
+| first pass with the on-curve check, uniform | 0.1185 additions per cycle | | `make test` (rate_uniform_bls) |
+| reads in flight, peak | 24 bursts of 512 bytes | at least 16 | `make test` (rate_uniform_bls) |
+| reduction of a full 13-bit window, 381 bits | 124,315 cycles | budget about 110,000 | `make test` (rate_uniform_bls) |
+| multiplier latency, 381 bits | 33 cycles | at most 48 | `make test` (unit_fmul_bls) |
+| single inversion, 381 bits | 1,170 cycles | at most 2,000, design limit 1,300 | `make test` (unit_finv_bls_b256) |
+| upsets, 20-trial slice of the campaign | 20 correct sums (16 corrected, 4 retried), no escape | 99 percent correct | `make test` |
+| full size synthesis, ASAP7 slow corner, 2,500 ps | 908,341 cells, 428,445 um^2, worst slack +45 ps | no negative slack | `make synth` |
+| 96-bit layout build synthesis | 290,094 cells, 89,416 um^2, worst slack +7 ps | no negative slack | `make synth-f96` |
+| planted faults | 29 of 30 killed, 1 waived | at most 2 waived | `make mutants` |
+| scheduler proof at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), every cover reached | | `make formal` |
 
 ## Known issues
 
-- The uniform accumulation rate is 0.126 bucket additions per cycle, short
-  of the 0.15 target, because the inverter refuses denominators while the
-  scheduler still has a free batch context.
-- The reduction of a full 4,096-bucket window takes about 124,000 cycles,
-  over the architecture's budget of about 110,000.
+- The reduction of a full 4,096-bucket window takes about 124,000 cycles at
+  the top level, over the architecture's budget of about 110,000. A version
+  that splits the segments further reached 114,518 cycles in the unit's own
+  harness but is not in the design.
