@@ -1,0 +1,12 @@
+#!/usr/bin/env bash
+# Fails when a tool that the checks call is not installed.
+set -euo pipefail
+
+missing=0
+for tool in gatesyn poppy verilator verilator_coverage slang sby yosys; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "required tool $tool is not installed"
+    missing=1
+  fi
+done
+exit "$missing"
