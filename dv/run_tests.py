@@ -101,7 +101,8 @@ def main():
     parser.add_argument("--case", action="append", default=[])
     parser.add_argument("--out", default=str(ROOT / "build" / "tests"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--sim", choices=("poppy", "verilator"), default="poppy")
+    parser.add_argument("--sim", choices=("default", "verilator"), default="default",
+                        help="the simulator of tools/sim.sh, or Verilator")
     parser.add_argument("--timeout", type=int, default=1500)
     args = parser.parse_args()
 

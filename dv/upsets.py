@@ -118,7 +118,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=None)
     parser.add_argument("--out", default=str(ROOT / "build" / "upsets"))
-    parser.add_argument("--sim", choices=("poppy", "verilator"), default="poppy")
+    parser.add_argument("--sim", choices=("default", "verilator"), default="default",
+                        help="the simulator of tools/sim.sh, or Verilator")
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
