@@ -1481,29 +1481,37 @@ module tb_gv_msm_regs;
   // TEST SELECTION
   // Each test runs in a process of its own, which keeps the code that a compiling simulator
   // generates for one process small.
-  string selected = "";
+  // The selection is an enum because a wait on a string compare does not build in Verilator
+  typedef enum int {
+    SELECT_NONE,
+    SELECT_ACCESS,
+    SELECT_IRQ,
+    SELECT_JOB,
+    SELECT_FAULT
+  } select_e;
+  select_e selected = SELECT_NONE;
   bit test_done = 1'b0;
 
   initial begin
-    wait (selected == "access");
+    wait (selected == SELECT_ACCESS);
     test_access();
     test_done = 1'b1;
   end
 
   initial begin
-    wait (selected == "irq");
+    wait (selected == SELECT_IRQ);
     test_irq();
     test_done = 1'b1;
   end
 
   initial begin
-    wait (selected == "job");
+    wait (selected == SELECT_JOB);
     test_job();
     test_done = 1'b1;
   end
 
   initial begin
-    wait (selected == "fault");
+    wait (selected == SELECT_FAULT);
     test_fault();
     test_done = 1'b1;
   end
@@ -1567,7 +1575,12 @@ module tb_gv_msm_regs;
     if (!(test inside {"access", "irq", "job", "fault"}))
       mismatch($sformatf("unknown test %s", test));
     else begin
-      selected = test;
+      case (test)
+        "access": selected = SELECT_ACCESS;
+        "irq": selected = SELECT_IRQ;
+        "job": selected = SELECT_JOB;
+        default: selected = SELECT_FAULT;
+      endcase
       wait (test_done);
     end
     repeat (8) @(posedge clk);
