@@ -26,15 +26,22 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   upset SEQ PASS MUL FROM MODE N BUCKET CLIENT BIT0 BIT1
                                         one upset in pass PASS of job SEQ, retries counted as
                                         passes; MUL 1 for a multiplier result, 0 for a bucket entry;
-                                        FROM 0 counts from the pass's first read, 1 from accum_done;
+                                        FROM 0 counts from the pass's first read, 1 from accum_done,
+                                        2 from the upset listed before it, whose bucket it takes
+                                        and which it must meet before accum_done (MODE 1 only);
                                         MODE 0 takes the N-th write of BUCKET or the N-th result of
                                         CLIENT, MODE 1 the first chance N cycles on; BUCKET -1-K
                                         takes the K-th occupied bucket, CLIENT -1 any client; BIT1
                                         -1 for one bit (decimal)
-  act KIND SEQ PASS EVENT DELAY HOLD    host action of the phase: KIND 0 abort, 1 reset, 2 clear
-                                        CTRL.ENABLE for HOLD cycles; DELAY cycles after EVENT 0 the
-                                        first tail write, 1 the descriptor read of SEQ, 2 the first
-                                        read of pass PASS, 3 its accum_done, 4 the last abort
+  act KIND SEQ PASS EVENT DELAY HOLD VALUE
+                                        host action of the phase: KIND 0 abort, 1 reset, 2 clear
+                                        CTRL.ENABLE for HOLD cycles, 3 write SCRUB_CTRL with HOLD
+                                        and SCRUB_INTERVAL with VALUE (hex); DELAY cycles after
+                                        EVENT 0 the first tail write, 1 the descriptor read of SEQ,
+                                        2 the first read of pass PASS, 3 its accum_done, 4 the
+                                        last abort
+  scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before the phase's
+                                        first job is posted
   count NAME MIN MAX                    counter change over the phase, MAX -1 for none (decimal)
   run                                   post the phase's jobs and check them as they complete
   end                                   final checks
@@ -58,7 +65,8 @@ PLAIN_CHECK_LIMIT = 64
 RESP_CODES = {"SLVERR": 2, "DECERR": 3}
 STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTED": 4, "PERM_FAULT": 5}
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
-ACTIONS = {"abort": 0, "reset": 1, "disable": 2}
+ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
+UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
 
@@ -71,6 +79,8 @@ def value_of(expr, eng):
 
 def make_scalars(spec, count, eng, rng):
     mode = spec if isinstance(spec, str) else "random"
+    if isinstance(spec, dict):
+        return [value_of(spec["fill"], eng)] * count
     if isinstance(spec, list):
         vals = [value_of(v, eng) for v in spec]
         return (vals + [rng.randrange(eng.r) for _ in range(count)])[:count]
@@ -235,9 +245,14 @@ class CaseWriter:
         actions = phase.get("actions", [])
         first_seq = self.seq
         self.emit("phase", log2, f"{DRING_BASE:x}", f"{CRING_BASE:x}", reset_after, abort_after)
+        if "scrub" in phase:
+            self.emit("scrub", f"{int(phase['scrub']['enable']):x}", f"{phase['scrub']['interval']:x}")
         for act in actions:
+            hold, value = act.get("hold", 0), 0
+            if act["do"] == "scrub":
+                hold, value = int(act["enable"]), act["interval"]
             self.emit("act", ACTIONS[act["do"]], first_seq + act.get("job", 0), act.get("pass", 0),
-                      EVENTS[act.get("event", "start")], act.get("delay", 0), act.get("hold", 0))
+                      EVENTS[act.get("event", "start")], act.get("delay", 0), hold, f"{value:x}")
         for name, (low, high) in phase.get("counters", {}).items():
             self.emit("count", name, low, high)
         reset = reset_after or any(act["do"] == "reset" for act in actions)
@@ -258,7 +273,10 @@ class CaseWriter:
                 table = passes[window_pass][1]
                 bucket = next(b for b, pt in enumerate(table) if pt is not None)
             bits = upset["bits"]
-            self.emit("upset", seq, upset["pass"], int(mul), int(upset.get("from", "read") == "accum"),
+            origin = UPSET_ORIGINS[upset.get("from", "read")]
+            if origin == 2 and not by_cycle:
+                raise ValueError("an upset that follows another needs a cycle offset")
+            self.emit("upset", seq, upset["pass"], int(mul), origin,
                       int(by_cycle), upset["cycle"] if by_cycle else upset["nth"], bucket,
                       upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
 

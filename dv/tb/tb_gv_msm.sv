@@ -210,6 +210,7 @@ module tb_gv_msm;
   int unsigned REG_DRING_LO, REG_DRING_HI, REG_CRING_LO, REG_CRING_HI;
   int unsigned REG_RING_LOG2, REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE;
   int unsigned REG_PERF_BUSY, REG_PERF_ADDS, REG_PERF_BATCHES, REG_PERF_SLOTS;
+  int unsigned REG_SCRUB_CTRL, REG_SCRUB_INTERVAL, REG_CNT_ECC_CORR, REG_CNT_ECC_UNCORR;
   int unsigned CTRL_ENABLE, CTRL_ABORT, STATUS_BUSY, STATUS_PFAULT, STATUS_WERR, STATUS_HALTED;
   int unsigned IRQ_DONE, IRQ_ERROR, IRQ_PFAULT, IRQ_WERR;
   int unsigned REC_RETRIES;
@@ -240,6 +241,10 @@ module tb_gv_msm;
     REG_PERF_ADDS = header("PERF_ADDS_LO");
     REG_PERF_BATCHES = header("PERF_BATCHES");
     REG_PERF_SLOTS = header("PERF_SLOTS_LO");
+    REG_SCRUB_CTRL = header("SCRUB_CTRL");
+    REG_SCRUB_INTERVAL = header("SCRUB_INTERVAL");
+    REG_CNT_ECC_CORR = header("CNT_ECC_CORR");
+    REG_CNT_ECC_UNCORR = header("CNT_ECC_UNCORR");
     CTRL_ENABLE = header("CTRL_ENABLE");
     CTRL_ABORT = header("CTRL_ABORT");
     STATUS_BUSY = header("STATUS_BUSY");
@@ -254,12 +259,15 @@ module tb_gv_msm;
   endtask
 
   // HOST DRIVER
+  // BREADY and RREADY stay high. Dropping one at the end of an access and raising it again for
+  // the next in the same time step lost the raise under Verilator, so a write response was never
+  // taken and the register port stalled.
   initial begin
     s_awvalid = 1'b0;
     s_wvalid  = 1'b0;
-    s_bready  = 1'b0;
+    s_bready  = 1'b1;
     s_arvalid = 1'b0;
-    s_rready  = 1'b0;
+    s_rready  = 1'b1;
     s_awaddr  = '0;
     s_araddr  = '0;
     s_wdata   = '0;
@@ -272,7 +280,6 @@ module tb_gv_msm;
     s_wdata   <= data;
     s_wstrb   <= 4'hF;
     s_wvalid  <= 1'b1;
-    s_bready  <= 1'b1;
     fork
       begin
         do @(posedge clk); while (!s_awready);
@@ -286,20 +293,17 @@ module tb_gv_msm;
     while (!s_bvalid) @(posedge clk);
     if (s_bresp != RESP_OKAY) mismatch($sformatf("register write %h answered %0d", addr, s_bresp));
     @(posedge clk);
-    s_bready <= 1'b0;
   endtask
 
   task automatic reg_read(input int unsigned addr, output int unsigned data);
     s_araddr  <= addr[AXIL_ADDR_BITS-1:0];
     s_arvalid <= 1'b1;
-    s_rready  <= 1'b1;
     do @(posedge clk); while (!s_arready);
     s_arvalid <= 1'b0;
     while (!s_rvalid) @(posedge clk);
     data = s_rdata;
     if (s_rresp != RESP_OKAY) mismatch($sformatf("register read %h answered %0d", addr, s_rresp));
     @(posedge clk);
-    s_rready <= 1'b0;
   endtask
 
   // From a random start state the internal reset may see no falling edge, so flops only clear
@@ -421,6 +425,7 @@ module tb_gv_msm;
   localparam int ACT_ABORT = 0;
   localparam int ACT_RESET = 1;
   localparam int ACT_DISABLE = 2;
+  localparam int ACT_SCRUB = 3;
   localparam int EV_START = 0;
   localparam int EV_DESC = 1;
   localparam int EV_READ = 2;
@@ -434,6 +439,7 @@ module tb_gv_msm;
     int event_kind;
     int delay;
     int hold;
+    int unsigned value;
     bit armed;
     bit done;
     longint unsigned due;
@@ -462,28 +468,33 @@ module tb_gv_msm;
   typedef struct {
     int               seq;
     int               pass;
-    bit               mul;         // multiplier result, else bucket entry
-    bit               from_accum;  // counted from accum_done, else from the pass's first read
-    bit               by_cycle;    // N is a cycle offset, else the N-th write or result
+    bit               mul;             // multiplier result, else bucket entry
+    bit               from_accum;      // counted from accum_done, else from the pass's first read
+    bit               follows;         // N cycles after the upset listed before it, on its bucket
+    bit               by_cycle;        // N is a cycle offset, else the N-th write or result
     int               n;
-    int               bucket;      // -1 - K picks the K-th occupied bucket, modulo their number
-    int               client;      // -1 for any multiplier client
+    int               bucket;          // -1 - K picks the K-th occupied bucket, modulo their number
+    int               client;          // -1 for any multiplier client
     int               bit0;
-    int               bit1;        // -1 for a single-bit upset
+    int               bit1;            // -1 for a single-bit upset
     bit               done;
     int               count;
     logic [72*BW-1:0] last;
+    longint unsigned  applied;
+    int               applied_bucket;
   } upset_t;
 
   upset_t upsets[$];
   logic [FE-1:0] mul_forced;
 
   function automatic bit upset_live(input int i);
+    if (upsets[i].follows && (i == 0 || !upsets[i-1].done)) return 1'b0;
     return !upsets[i].done && upsets[i].seq == current_seq && upsets[i].pass == job_pass &&
         (upsets[i].from_accum ? in_reduce : (pass_read_seen || in_reduce));
   endfunction
 
   function automatic longint unsigned upset_origin(input int i);
+    if (upsets[i].follows) return upsets[i-1].applied;
     return upsets[i].from_accum ? accum_cycle : pass_first_read;
   endfunction
 
@@ -495,6 +506,7 @@ module tb_gv_msm;
     if (!checks_held) $assertoff(0, dut);
     checks_held = 1'b1;
     upsets[i].done = 1'b1;
+    upsets[i].applied = cycle;
     job_upset[current_seq] = 1'b1;
     pass_upset = 1'b1;
     $display("UPSET job=%0d pass=%0d cycle=%0d offset=%0d %s", current_seq, job_pass, cycle,
@@ -535,10 +547,20 @@ module tb_gv_msm;
             if (upsets[i].count < upsets[i].n) continue;
           end else begin
             if (cycle < upset_origin(i) + upsets[i].n) continue;
-            if (b < 0) b = pick_occupied(-1 - b);
+            if (upsets[i].follows) b = upsets[i-1].applied_bucket;
+            else if (b < 0) b = pick_occupied(-1 - b);
             if (b < 0) continue;
             entry = dut.u_reduce.u_bucket_ram.mem[b];
           end
+
+          // A follow-up upset must meet its bucket before the reduction reads it.
+          if (upsets[i].follows && in_reduce)
+            mismatch($sformatf(
+                     "job %0d: upset %0d cycles after the previous one came after accum_done",
+                     current_seq,
+                     upsets[i].n
+                     ));
+          upsets[i].applied_bucket = b;
           entry[upsets[i].bit0] = ~entry[upsets[i].bit0];
           if (upsets[i].bit1 >= 0) entry[upsets[i].bit1] = ~entry[upsets[i].bit1];
           dut.u_reduce.u_bucket_ram.mem[b] = entry;
@@ -908,6 +930,20 @@ module tb_gv_msm;
   localparam int HALT_HOLD = 2000;
   int phase_jobs[$];
   int phase_log2, phase_reset, phase_abort;
+  bit phase_scrub = 1'b0;
+  int unsigned phase_scrub_ctrl, phase_scrub_interval;
+
+  task automatic scrub_write(input int unsigned ctrl, input int unsigned interval);
+    int unsigned value;
+    reg_write(REG_SCRUB_INTERVAL, interval);
+    reg_write(REG_SCRUB_CTRL, ctrl);
+    reg_read(REG_SCRUB_INTERVAL, value);
+    if (value != interval)
+      mismatch($sformatf("SCRUB_INTERVAL reads %h, written %h", value, interval));
+    reg_read(REG_SCRUB_CTRL, value);
+    if (value != (ctrl & header("SCRUB_ENABLE")))
+      mismatch($sformatf("SCRUB_CTRL reads %h, written %h", value, ctrl));
+  endtask
 
   task automatic run_phase();
     int unsigned value, irq_bits, head, new_head, tail;
@@ -933,6 +969,7 @@ module tb_gv_msm;
     reg_read(REG_RING_LOG2, value);
     if (value != phase_log2) mismatch($sformatf("RING_LOG2 reads %0d", value));
     reg_write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_PFAULT | IRQ_WERR);
+    if (phase_scrub) scrub_write(phase_scrub_ctrl, phase_scrub_interval);
     reg_write(REG_CTRL, ctrl);
     reg_read(REG_RING_HEAD, head);
     reg_read(REG_RING_TAIL, tail);
@@ -998,6 +1035,11 @@ module tb_gv_msm;
             reg_write(REG_CTRL, ctrl);
             disabled = 1'b1;
             disable_hold = actions[act].hold;
+          end
+          ACT_SCRUB: begin
+            $display("NOTE SCRUB_CTRL %h SCRUB_INTERVAL %h at cycle %0d, job %0d pass %0d",
+                     actions[act].hold, actions[act].value, cycle, current_seq, job_pass);
+            scrub_write(actions[act].hold, actions[act].value);
           end
           default: begin
             $display("NOTE reset at cycle %0d, job %0d pass %0d, %0d of %0d jobs completed", cycle,
@@ -1134,7 +1176,8 @@ module tb_gv_msm;
     upset.seq = n[0];
     upset.pass = n[1];
     upset.mul = n[2] != 0;
-    upset.from_accum = n[3] != 0;
+    upset.from_accum = n[3] == 1;
+    upset.follows = n[3] == 2;
     upset.by_cycle = n[4] != 0;
     upset.n = n[5];
     upset.bucket = n[6];
@@ -1144,6 +1187,8 @@ module tb_gv_msm;
     upset.done = 1'b0;
     upset.count = 0;
     upset.last = '0;
+    upset.applied = 0;
+    upset.applied_bucket = -1;
     upsets.push_back(upset);
   endfunction
 
@@ -1227,6 +1272,7 @@ module tb_gv_msm;
                          phase_abort);
           phase_jobs.delete();
           actions.delete();
+          phase_scrub = 1'b0;
           count_name.delete();
           count_addr.delete();
           count_start.delete();
@@ -1275,17 +1321,24 @@ module tb_gv_msm;
         end
         "act": begin
           action_t action;
-          code = $fscanf(fd, "%d %d %d %d %d %d", n[0], n[1], n[2], n[3], n[4], n[5]);
+          code = $fscanf(fd, "%d %d %d %d %d %d %h", n[0], n[1], n[2], n[3], n[4], n[5], d[0]);
+          if (code != 7) finish_test("bad act line in the case file");
           action.kind = n[0];
           action.seq = n[1];
           action.pass = n[2];
           action.event_kind = n[3];
           action.delay = n[4];
           action.hold = n[5];
+          action.value = d[0];
           action.armed = 1'b0;
           action.done = 1'b0;
           action.due = 0;
           actions.push_back(action);
+        end
+        "scrub": begin
+          code = $fscanf(fd, "%h %h", phase_scrub_ctrl, phase_scrub_interval);
+          if (code != 2) finish_test("bad scrub line in the case file");
+          phase_scrub = 1'b1;
         end
         "count": begin
           code = $fscanf(fd, "%s %d %d", word, n[0], n[1]);
@@ -1322,6 +1375,9 @@ module tb_gv_msm;
           int unsigned value;
           reg_read(REG_STATUS, value);
           if ((value & STATUS_BUSY) != 0) mismatch("STATUS.BUSY at the end");
+          reg_read(REG_CNT_ECC_CORR, value);
+          reg_read(REG_CNT_ECC_UNCORR, d[0]);
+          $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_mem.outstanding_peak);
           finish_test("");
           break;
