@@ -94,10 +94,10 @@ in `tools/README.rst`.
 
 ## Measured results
 
-Every figure below was measured by the make target in its last column, on
-the commit that carries this README. Rates follow the definitions in
-`doc/interface.rst` (a pass after the job's first pass, 200 cycles of memory
-latency, backpressure on 25 percent of cycles on every channel).
+Every figure below was measured by the make target in its last column.
+Rates follow the definitions in `doc/interface.rst` (a pass after the job's
+first pass, 200 cycles of memory latency, backpressure on 25 percent of
+cycles on every channel).
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
@@ -109,10 +109,15 @@ latency, backpressure on 25 percent of cycles on every channel).
 | multiplier latency, 381 bits | 33 cycles | at most 48 | `make test` (unit_fmul_bls) |
 | single inversion, 381 bits | 1,170 cycles | at most 2,000, design limit 1,300 | `make test` (unit_finv_bls_b256) |
 | upsets, 20-trial slice of the campaign | 20 correct sums (16 corrected, 4 retried), no escape | 99 percent correct | `make test` |
+| upsets, trials 20 to 311 of the campaign | 292 correct sums (174 corrected, 118 retried), no flagged fault, no escape | 99 percent correct | the harness of `make upsets`, stopped after 292 of its trials |
 | full size synthesis, ASAP7 slow corner, 2,500 ps | 908,341 cells, 428,445 um^2, worst slack +45 ps | no negative slack | `make synth` |
 | 96-bit layout build synthesis | 290,094 cells, 89,416 um^2, worst slack +7 ps | no negative slack | `make synth-f96` |
 | planted faults | 29 of 30 killed, 1 waived | at most 2 waived | `make mutants` |
 | scheduler proof at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), every cover reached | | `make formal` |
+
+The full campaign of 1,000 trials (`make upsets`) has not been run to the
+end: one trial is a 2^14-point window pass of about 261,000 cycles, and the
+run was stopped after trial 311.
 
 ## Known issues
 
@@ -120,3 +125,23 @@ latency, backpressure on 25 percent of cycles on every channel).
   the top level, over the architecture's budget of about 110,000. A version
   that splits the segments further reached 114,518 cycles in the unit's own
   harness but is not in the design.
+- `make coverage` fails: one cover point of the adder (its slot contexts
+  full while an inverse waits) is never reached, and the register
+  testbench does not run under Verilator (a force inside a forked process
+  ends in a null pointer there), so the host's lines are covered only by
+  the top-level cases.
+- The full upset campaign has not been run to 1,000 trials (see above).
+- After a window fails its acceptance test, the reduction still converts the
+  rejected total before the window is retried. The work is wasted, and an
+  upset that made ZZ*ZZZ exactly zero would send a zero to the single
+  inversion, which flags it rather than hangs.
+- The bounded proof of the scheduler reaches depth 20 (24 in a narrowed
+  environment). The unbounded proof did not finish in 20 minutes.
+- Planted fault M15 (one idle cycle after each read request in the fetch
+  sequencer) is waived: it costs throughput only, and no case checks that
+  read requests can issue in back-to-back cycles.
+- `make synth-gv_padd` and `make synth-gv_reduce` on a unit alone fail on
+  paths from an input port, with the ports' 500 ps input delay. In the full
+  design (`make synth`) these paths are register to register and meet.
+- A scrub write-back race is only hit by chance in the scrubbing cases; the
+  testbench cannot see whether a scrub write-back was dropped.
