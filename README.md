@@ -108,11 +108,12 @@ cycles on every channel).
 | reduction of a full 13-bit window, 381 bits | 124,315 cycles | budget about 110,000 | `make test` (rate_uniform_bls) |
 | multiplier latency, 381 bits | 33 cycles | at most 48 | `make test` (unit_fmul_bls) |
 | single inversion, 381 bits | 1,170 cycles | at most 2,000, design limit 1,300 | `make test` (unit_finv_bls_b256) |
-| upsets, 20-trial slice of the campaign | 20 correct sums (16 corrected, 4 retried), no escape | 99 percent correct | `make test` |
+| upsets, 20-trial slice of the campaign | 20 correct sums (17 corrected, 3 retried), no escape | 99 percent correct | `make test` |
 | upsets, trials 20 to 311 of the campaign | 292 correct sums (174 corrected, 118 retried), no flagged fault, no escape | 99 percent correct | the harness of `make upsets`, stopped after 292 of its trials |
 | full size synthesis, ASAP7 slow corner, 2,500 ps | 908,341 cells, 428,445 um^2, worst slack +45 ps | no negative slack | `make synth` |
 | 96-bit layout build synthesis | 290,094 cells, 89,416 um^2, worst slack +7 ps | no negative slack | `make synth-f96` |
 | planted faults | 29 of 30 killed, 1 waived | at most 2 waived | `make mutants` |
+| line and branch coverage of `rtl/` | 95.5 percent of lines, 96.6 percent of branches, 3 of 4 cover points | 90 percent, every cover point | `make coverage` |
 | scheduler proof at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), every cover reached | | `make formal` |
 
 The full campaign of 1,000 trials (`make upsets`) has not been run to the
@@ -125,11 +126,13 @@ run was stopped after trial 311.
   the top level, over the architecture's budget of about 110,000. A version
   that splits the segments further reached 114,518 cycles in the unit's own
   harness but is not in the design.
-- `make coverage` fails: one cover point of the adder (its slot contexts
-  full while an inverse waits) is never reached, and the register
-  testbench does not run under Verilator (a force inside a forked process
-  ends in a null pointer there), so the host's lines are covered only by
-  the top-level cases.
+- `make coverage` fails, so it is not part of CI. Lines and branches are
+  over 90 percent with three written exclusions, but one cover point of the
+  adder (its slot contexts full while an inverse waits) is never reached,
+  and the register testbench stops with a null pointer error when Verilator
+  builds it (at a force inside a forked process), so its four cases run only
+  in the team's simulator and the host's lines are covered by the top-level
+  cases alone.
 - The full upset campaign has not been run to 1,000 trials (see above).
 - After a window fails its acceptance test, the reduction still converts the
   rejected total before the window is retried. The work is wasted, and an
