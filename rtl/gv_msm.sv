@@ -152,7 +152,7 @@ module gv_msm
 
   // Observation point for the testbench: end of a pass's accumulation.
   logic accum_done;
-  logic sched_fail, finv_fail;
+  logic ingest_fail, sched_fail, finv_fail, padd_fail;
 
   // SINGLE INVERSIONS
   logic sinv_req_valid, sinv_req_ready;
@@ -308,6 +308,7 @@ module gv_msm
       .mul_res_tag_i  (mul_res_tag),
       .mul_res_data_i (mul_res_data),
       .curve_recheck_o(curve_recheck),
+      .win_fail_o     (ingest_fail),
       .idle_o         (ingest_idle)
   );
 
@@ -507,6 +508,7 @@ module gv_msm
       .pair_y_o          (pair_y),
       .batch_free_valid_o(batch_free_valid),
       .batch_free_id_o   (batch_free_id),
+      .win_fail_o        (padd_fail),
       .idle_o            (padd_idle)
   );
 
@@ -545,8 +547,10 @@ module gv_msm
       .landed_valid_o     (landed_valid),
       .landed_bucket_o    (landed_bucket),
       .accum_done_i       (accum_done),
+      .ingest_fail_i      (ingest_fail),
       .sched_fail_i       (sched_fail),
       .finv_fail_i        (finv_fail),
+      .padd_fail_i        (padd_fail),
       .mul_req_valid_o    (mul_req_valid[FC_REDUCE]),
       .mul_req_ready_i    (mul_req_ready[FC_REDUCE]),
       .mul_req_ctrl_o     (mul_req_ctrl[FC_REDUCE]),

@@ -38,6 +38,7 @@ module gv_ingest
     input  logic       [    FMUL_TAG_BITS-1:0] mul_res_tag_i,
     input  logic       [       FIELD_BITS-1:0] mul_res_data_i,
     output logic                               curve_recheck_o,
+    output logic                               win_fail_o,
     output logic                               idle_o
 );
 
@@ -231,6 +232,7 @@ module gv_ingest
   logic unused_scalar_bits;
   assign unused_scalar_bits = ^SCALAR_BITS;
 
+  assign win_fail_o = 1'b0;
   assign idle_o = fetch_idle && land_empty && !read_valid_q && !check_busy && !curve_busy;
 
   // ASSERTIONS

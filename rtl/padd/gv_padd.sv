@@ -56,6 +56,7 @@ module gv_padd
     output logic                     batch_free_valid_o,
     output logic [BATCH_ID_BITS-1:0] batch_free_id_o,
 
+    output logic win_fail_o,
     output logic idle_o
 );
 
@@ -616,6 +617,7 @@ module gv_padd
       .idle_o        (batch_idle)
   );
 
+  assign win_fail_o = 1'b0;
   assign idle_o = ctx_all_free && (inflight_q == '0) && batch_idle && (sum_pending_q == '0);
 
   // Read only by the checks

@@ -41,8 +41,10 @@ module gv_reduce
     output logic       [BUCKET_BITS-1:0] landed_bucket_o,
 
     input logic accum_done_i,
+    input logic ingest_fail_i,
     input logic sched_fail_i,
     input logic finv_fail_i,
+    input logic padd_fail_i,
 
     // MULTIPLIER CLIENT
     output logic                           mul_req_valid_o,
@@ -534,7 +536,8 @@ module gv_reduce
     end else begin
       if (accum_done_i) reducing_q <= 1'b1;
       if (engine_finish) reducing_q <= 1'b0;
-      if (sched_fail_i || finv_fail_i || engine_fail || (e_read && e_unc)) fail_q <= 1'b1;
+      if (ingest_fail_i || sched_fail_i || finv_fail_i || padd_fail_i || engine_fail || (e_read && e_unc))
+        fail_q <= 1'b1;
     end
   end
 
