@@ -21,6 +21,8 @@ ingest/gv_ingest.sv
 recode/gv_recode.sv
 sched/gv_sched_queue.sv
 sched/gv_sched_busy.sv
+sched/gv_sched_store.sv
+sched/gv_sched_context.sv
 sched/gv_sched_table.sv
 sched/gv_sched_classify.sv
 sched/gv_sched_batch.sv

@@ -12,7 +12,9 @@ module gv_msm
     parameter logic [FIELD_BITS-1:0] MONT_R3 = gv_curve_pkg::BLS12_381_MONT_R3[FIELD_BITS-1:0],
     parameter logic [FIELD_BITS-1:0] B_MONT = gv_curve_pkg::BLS12_381_B_MONT[FIELD_BITS-1:0],
     parameter logic [FIELD_BITS-1:0] B3_MONT = gv_curve_pkg::BLS12_381_B3_MONT[FIELD_BITS-1:0],
-    parameter logic [SCALAR_FIELD_BITS-1:0] R_ORDER = gv_curve_pkg::BLS12_381_ORDER
+    parameter logic [SCALAR_FIELD_BITS-1:0] R_ORDER = gv_curve_pkg::BLS12_381_ORDER,
+    // Collision store of the scheduler, smaller only in tests of the full store
+    parameter int SCHED_STORE_DEPTH = BATCH_CTX * BATCH_MAX + 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -344,7 +346,8 @@ module gv_msm
       .FIELD_BITS (FIELD_BITS),
       .WINDOW_BITS(WINDOW_BITS),
       .BATCH_MAX  (BATCH_MAX),
-      .P_MOD      (P_MOD)
+      .P_MOD      (P_MOD),
+      .STORE_DEPTH(SCHED_STORE_DEPTH)
   ) u_sched (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),

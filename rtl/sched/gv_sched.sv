@@ -85,18 +85,33 @@ module gv_sched
   logic clear;
   assign clear = flush_i || pass_start_i;
 
+  // PARITY ERRORS
+  // A parity error marks the window failed, and the rest of the pass is
+  // abandoned. A bad index may already have sent a point to the wrong
+  // bucket or lost a release, so the pass could otherwise never end.
+  logic table_error, classify_error, batch_error, parity_error, abandon_q;
+
+  assign parity_error = table_error || classify_error || batch_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abandon_q <= 1'b0;
+    else if (clear) abandon_q <= 1'b0;
+    else if (parity_error) abandon_q <= 1'b1;
+  end
+
   // BUCKET TABLE
-  logic take_valid;
+  logic take_valid, take_parity;
   logic [BUCKET_ADDR_BITS-1:0] take_bucket;
   logic [FE-1:0] take_x, take_y;
   logic [READ_QUEUE_COUNT_BITS-1:0] read_queue_count;
   logic pair_out_valid;
   logic [BUCKET_ADDR_BITS-1:0] pair_out_bucket;
   logic [STORE_ADDR_BITS-1:0] pair_out_entry, cancel_entry;
+  logic pair_out_bucket_parity, pair_out_entry_parity, cancel_parity;
   logic [FE-1:0] pair_out_x1, pair_out_y1, pair_out_x2, pair_out_y2;
   logic [PAIR_QUEUE_COUNT_BITS-1:0] pair_queue_count;
   logic cancel_valid, cancel_ready;
-  logic lookup_pending, table_idle, store_empty;
+  logic lookup_pending, table_idle, store_empty, store_full;
   logic [HELD_BITS-1:0] table_held;
 
   gv_sched_table #(
@@ -107,42 +122,49 @@ module gv_sched
       .READ_QUEUE_DEPTH   (READ_QUEUE_DEPTH),
       .PAIR_QUEUE_DEPTH   (PAIR_QUEUE_DEPTH)
   ) u_table (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (clear),
-      .pt_valid_i        (pt_valid_i),
-      .pt_ready_o        (pt_ready_o),
-      .pt_bucket_i       (pt_meta_i.bucket[BUCKET_ADDR_BITS-1:0]),
-      .pt_x_i            (pt_x_i),
-      .pt_y_i            (pt_y_i),
-      .pair_valid_i      (pair_valid_i),
-      .pair_ready_o      (pair_ready_o),
-      .pair_bucket_i     (pair_meta_i.bucket[BUCKET_ADDR_BITS-1:0]),
-      .pair_entry_i      (pair_meta_i.entry[STORE_ADDR_BITS-1:0]),
-      .pair_x_i          (pair_x_i),
-      .pair_y_i          (pair_y_i),
-      .landed_valid_i    (landed_valid_i),
-      .landed_bucket_i   (landed_bucket_i[BUCKET_ADDR_BITS-1:0]),
-      .take_valid_o      (take_valid),
-      .take_bucket_o     (take_bucket),
-      .take_x_o          (take_x),
-      .take_y_o          (take_y),
-      .read_queue_count_i(read_queue_count),
-      .pair_out_valid_o  (pair_out_valid),
-      .pair_out_bucket_o (pair_out_bucket),
-      .pair_out_entry_o  (pair_out_entry),
-      .pair_out_x1_o     (pair_out_x1),
-      .pair_out_y1_o     (pair_out_y1),
-      .pair_out_x2_o     (pair_out_x2),
-      .pair_out_y2_o     (pair_out_y2),
-      .pair_queue_count_i(pair_queue_count),
-      .cancel_valid_i    (cancel_valid),
-      .cancel_ready_o    (cancel_ready),
-      .cancel_entry_i    (cancel_entry),
-      .store_empty_o     (store_empty),
-      .lookup_pending_o  (lookup_pending),
-      .held_o            (table_held),
-      .idle_o            (table_idle)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .clear_i                 (clear),
+      .abandon_i               (abandon_q),
+      .pt_valid_i              (pt_valid_i),
+      .pt_ready_o              (pt_ready_o),
+      .pt_bucket_i             (pt_meta_i.bucket[BUCKET_ADDR_BITS-1:0]),
+      .pt_x_i                  (pt_x_i),
+      .pt_y_i                  (pt_y_i),
+      .pair_valid_i            (pair_valid_i),
+      .pair_ready_o            (pair_ready_o),
+      .pair_bucket_i           (pair_meta_i.bucket[BUCKET_ADDR_BITS-1:0]),
+      .pair_entry_i            (pair_meta_i.entry[STORE_ADDR_BITS-1:0]),
+      .pair_x_i                (pair_x_i),
+      .pair_y_i                (pair_y_i),
+      .landed_valid_i          (landed_valid_i),
+      .landed_bucket_i         (landed_bucket_i[BUCKET_ADDR_BITS-1:0]),
+      .take_valid_o            (take_valid),
+      .take_bucket_o           (take_bucket),
+      .take_parity_o           (take_parity),
+      .take_x_o                (take_x),
+      .take_y_o                (take_y),
+      .read_queue_count_i      (read_queue_count),
+      .pair_out_valid_o        (pair_out_valid),
+      .pair_out_bucket_o       (pair_out_bucket),
+      .pair_out_bucket_parity_o(pair_out_bucket_parity),
+      .pair_out_entry_o        (pair_out_entry),
+      .pair_out_entry_parity_o (pair_out_entry_parity),
+      .pair_out_x1_o           (pair_out_x1),
+      .pair_out_y1_o           (pair_out_y1),
+      .pair_out_x2_o           (pair_out_x2),
+      .pair_out_y2_o           (pair_out_y2),
+      .pair_queue_count_i      (pair_queue_count),
+      .cancel_valid_i          (cancel_valid),
+      .cancel_ready_o          (cancel_ready),
+      .cancel_entry_i          (cancel_entry),
+      .cancel_parity_i         (cancel_parity),
+      .store_empty_o           (store_empty),
+      .store_full_o            (store_full),
+      .lookup_pending_o        (lookup_pending),
+      .held_o                  (table_held),
+      .parity_error_o          (table_error),
+      .idle_o                  (table_idle)
   );
 
   // READS AND CLASSIFICATION
@@ -151,6 +173,7 @@ module gv_sched
   slot_kind_e slot_kind;
   logic [BUCKET_ADDR_BITS-1:0] slot_bucket;
   logic [STORE_ADDR_BITS-1:0] slot_entry;
+  logic slot_parity, classify_fail;
   logic [FE-1:0] slot_x1, slot_y1, slot_x2, slot_y2, slot_den;
   logic classify_quiet, classify_idle;
   logic [1:0] absorb;
@@ -164,53 +187,59 @@ module gv_sched
       .PAIR_QUEUE_DEPTH(PAIR_QUEUE_DEPTH),
       .STORE_ADDR_BITS (STORE_ADDR_BITS)
   ) u_classify (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (clear),
-      .take_valid_i      (take_valid),
-      .take_bucket_i     (take_bucket),
-      .take_x_i          (take_x),
-      .take_y_i          (take_y),
-      .read_queue_count_o(read_queue_count),
-      .pair_valid_i      (pair_out_valid),
-      .pair_bucket_i     (pair_out_bucket),
-      .pair_entry_i      (pair_out_entry),
-      .pair_x1_i         (pair_out_x1),
-      .pair_y1_i         (pair_out_y1),
-      .pair_x2_i         (pair_out_x2),
-      .pair_y2_i         (pair_out_y2),
-      .pair_queue_count_o(pair_queue_count),
-      .brd_valid_o       (brd_valid_o),
-      .brd_ready_i       (brd_ready_i),
-      .brd_bucket_o      (brd_index),
-      .brd_rsp_valid_i   (brd_rsp_valid_i),
-      .brd_rsp_status_i  (brd_rsp_status_i),
-      .brd_rsp_x_i       (brd_rsp_x_i),
-      .brd_rsp_y_i       (brd_rsp_y_i),
-      .bwr_valid_o       (bwr_valid_o),
-      .bwr_ready_i       (bwr_ready_i),
-      .bwr_op_o          (bwr_op_o),
-      .bwr_bucket_o      (bwr_index),
-      .bwr_x_o           (bwr_x_o),
-      .bwr_y_o           (bwr_y_o),
-      .slot_valid_o      (slot_valid),
-      .slot_ready_i      (slot_ready),
-      .slot_kind_o       (slot_kind),
-      .slot_bucket_o     (slot_bucket),
-      .slot_entry_o      (slot_entry),
-      .slot_x1_o         (slot_x1),
-      .slot_y1_o         (slot_y1),
-      .slot_x2_o         (slot_x2),
-      .slot_y2_o         (slot_y2),
-      .slot_den_o        (slot_den),
-      .free_valid_o      (cancel_valid),
-      .free_ready_i      (cancel_ready),
-      .free_entry_o      (cancel_entry),
-      .win_fail_o        (win_fail_o),
-      .absorb_o          (absorb),
-      .held_o            (classify_held),
-      .quiet_o           (classify_quiet),
-      .idle_o            (classify_idle)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear),
+      .take_valid_i        (take_valid),
+      .take_bucket_i       (take_bucket),
+      .take_parity_i       (take_parity),
+      .take_x_i            (take_x),
+      .take_y_i            (take_y),
+      .read_queue_count_o  (read_queue_count),
+      .pair_valid_i        (pair_out_valid),
+      .pair_bucket_i       (pair_out_bucket),
+      .pair_bucket_parity_i(pair_out_bucket_parity),
+      .pair_entry_i        (pair_out_entry),
+      .pair_entry_parity_i (pair_out_entry_parity),
+      .pair_x1_i           (pair_out_x1),
+      .pair_y1_i           (pair_out_y1),
+      .pair_x2_i           (pair_out_x2),
+      .pair_y2_i           (pair_out_y2),
+      .pair_queue_count_o  (pair_queue_count),
+      .brd_valid_o         (brd_valid_o),
+      .brd_ready_i         (brd_ready_i),
+      .brd_bucket_o        (brd_index),
+      .brd_rsp_valid_i     (brd_rsp_valid_i),
+      .brd_rsp_status_i    (brd_rsp_status_i),
+      .brd_rsp_x_i         (brd_rsp_x_i),
+      .brd_rsp_y_i         (brd_rsp_y_i),
+      .bwr_valid_o         (bwr_valid_o),
+      .bwr_ready_i         (bwr_ready_i),
+      .bwr_op_o            (bwr_op_o),
+      .bwr_bucket_o        (bwr_index),
+      .bwr_x_o             (bwr_x_o),
+      .bwr_y_o             (bwr_y_o),
+      .slot_valid_o        (slot_valid),
+      .slot_ready_i        (slot_ready),
+      .slot_kind_o         (slot_kind),
+      .slot_bucket_o       (slot_bucket),
+      .slot_entry_o        (slot_entry),
+      .slot_parity_o       (slot_parity),
+      .slot_x1_o           (slot_x1),
+      .slot_y1_o           (slot_y1),
+      .slot_x2_o           (slot_x2),
+      .slot_y2_o           (slot_y2),
+      .slot_den_o          (slot_den),
+      .free_valid_o        (cancel_valid),
+      .free_ready_i        (cancel_ready),
+      .free_entry_o        (cancel_entry),
+      .free_parity_o       (cancel_parity),
+      .win_fail_o          (classify_fail),
+      .parity_error_o      (classify_error),
+      .absorb_o            (absorb),
+      .held_o              (classify_held),
+      .quiet_o             (classify_quiet),
+      .idle_o              (classify_idle)
   );
 
   assign brd_bucket_o = BUCKET_BITS'(brd_index);
@@ -232,6 +261,7 @@ module gv_sched
       .slot_kind_i       (slot_kind),
       .slot_bucket_i     (slot_bucket),
       .slot_entry_i      (ENTRY_BITS'(slot_entry)),
+      .slot_parity_i     (slot_parity),
       .slot_x1_i         (slot_x1),
       .slot_y1_i         (slot_y1),
       .slot_x2_i         (slot_x2),
@@ -252,6 +282,7 @@ module gv_sched
       .op_y2_o           (op_y2_o),
       .batch_free_valid_i(batch_free_valid_i && !clear),
       .batch_free_id_i   (batch_free_id_i),
+      .parity_error_o    (batch_error),
       .idle_o            (batch_idle)
   );
 
@@ -273,6 +304,7 @@ module gv_sched
   end
 
   assign accum_done_o = accum_done_q;
+  assign win_fail_o = classify_fail || parity_error;
   assign idle_o = all_idle;
 
   // The point's index and sign are not needed once y has been negated, and
@@ -302,7 +334,8 @@ module gv_sched
   `GV_ASSERT(sched_pair_entry_range,
              pair_valid_i |-> (pair_meta_i.entry < ENTRY_BITS'(STORE_DEPTH)))
   `GV_ASSERT(sched_done_idle, accum_done_o |-> idle_o)
-  `GV_ASSERT(sched_store_returned, all_idle |-> store_empty)
+  `GV_COVER(sched_store_full, store_full)
+  `GV_ASSERT(sched_store_returned, (all_idle && !abandon_q) |-> store_empty)
 
 `ifdef GV_ASSERT_ON
   // SHADOW BOOKKEEPING
@@ -408,7 +441,7 @@ module gv_sched
 
   // A fresh point and a pair result each count as one point until they
   // are classified, and a pair counts as two.
-  `GV_ASSERT(sched_conservation, conserved)
+  `GV_ASSERT(sched_conservation, abandon_q || conserved)
   `GV_ASSERT(sched_read_no_write_in_flight, read_fire |-> read_clean)
   `GV_ASSERT(sched_write_after_read, write_fire |-> write_owed)
   `GV_ASSERT(sched_op_after_read, (op_fire && bucket_op) |-> op_owed)
@@ -419,7 +452,7 @@ module gv_sched
   // Every point that came in for a bucket has left through a take or a
   // pair by the end of the accumulation.
   always_ff @(posedge clk_i) begin
-    if (rst_ni && done_now) begin
+    if (rst_ni && done_now && !abandon_q) begin
       for (int b = 0; b < BUCKETS; b++) begin
         sched_bucket_balance :
         assert (balance_q[b] == 0)

@@ -17,6 +17,7 @@ module gv_sched_batch
     input  slot_kind_e                        slot_kind_i,
     input  logic       [BUCKET_ADDR_BITS-1:0] slot_bucket_i,
     input  logic       [      ENTRY_BITS-1:0] slot_entry_i,
+    input  logic                              slot_parity_i,  // of kind, bucket and entry
     input  logic       [              FE-1:0] slot_x1_i,
     input  logic       [              FE-1:0] slot_y1_i,
     input  logic       [              FE-1:0] slot_x2_i,
@@ -45,6 +46,7 @@ module gv_sched_batch
     input logic                     batch_free_valid_i,
     input logic [BATCH_ID_BITS-1:0] batch_free_id_i,
 
+    output logic parity_error_o,
     output logic idle_o
 );
 
@@ -119,7 +121,7 @@ module gv_sched_batch
 
   // OPERAND QUEUE
   slot_op_t place_meta;
-  logic op_accept;
+  logic op_accept, place_parity, op_parity;
 
   always_comb begin
     place_meta = '0;
@@ -130,8 +132,12 @@ module gv_sched_batch
     place_meta.entry = slot_entry_i;
   end
 
+  // The batch and slot numbers are new here, and the rest keeps the parity
+  // it arrived with.
+  assign place_parity = slot_parity_i ^ (^place_id) ^ (^place_slot);
+
   gv_fifo #(
-      .WIDTH($bits(slot_op_t) + 4 * FE),
+      .WIDTH(1 + $bits(slot_op_t) + 4 * FE),
       .DEPTH(OP_DEPTH)
   ) u_op_fifo (
       .clk_i      (clk_i),
@@ -139,10 +145,10 @@ module gv_sched_batch
       .flush_i    (clear_i),
       .in_valid_i (place),
       .in_ready_o (op_fifo_ready),
-      .in_data_i  ({place_meta, slot_y2_i, slot_x2_i, slot_y1_i, slot_x1_i}),
+      .in_data_i  ({place_parity, place_meta, slot_y2_i, slot_x2_i, slot_y1_i, slot_x1_i}),
       .out_valid_o(op_fifo_valid),
       .out_ready_i(op_ready_i && !clear_i),
-      .out_data_o ({op_meta_o, op_y2_o, op_x2_o, op_y1_o, op_x1_o}),
+      .out_data_o ({op_parity, op_meta_o, op_y2_o, op_x2_o, op_y1_o, op_x1_o}),
       .count_o    (op_count)
   );
 
@@ -202,9 +208,21 @@ module gv_sched_batch
     end
   end
 
+  // PARITY CHECK
+  // The op is checked as it leaves, which covers its slot record from the
+  // classification on.
+  logic op_error;
+  assign op_error = op_accept && (^{op_parity, op_meta_o});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) parity_error_o <= 1'b0;
+    else parity_error_o <= op_error && !clear_i;
+  end
+
   assign idle_o = !open_q && (used_q == '0) && (op_count == '0) && (den_count == '0);
 
   // ASSERTIONS
+  `GV_ASSERT(batch_no_parity_error, !op_error)
   `GV_ASSERT(
       batch_free_closed,
       batch_free_valid_i |-> (used_q[batch_free_id_i] && !(open_q && (open_id_q == batch_free_id_i))))

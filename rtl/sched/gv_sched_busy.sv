@@ -1,4 +1,4 @@
-// Busy bit of every bucket in flops, read through a three-stage mux tree.
+// Busy bit of every bucket in flops, read through a three-stage mux tree, with bank parity.
 module gv_sched_busy #(
     parameter  int ADDR_BITS = 12,
     localparam int BUCKETS   = 1 << ADDR_BITS
@@ -15,7 +15,9 @@ module gv_sched_busy #(
 
     input logic                 we_i,
     input logic [ADDR_BITS-1:0] waddr_i,
-    input logic                 wdata_i
+    input logic                 wdata_i,
+
+    output logic parity_error_o
 );
 
   `include "gv_assert.svh"
@@ -31,6 +33,7 @@ module gv_sched_busy #(
   localparam int FIRST_SPAN = 1 << FIRST_BITS;
 
   logic [FIRST_SPAN-1:0] busy_q[FIRST_GROUPS];  // banks of one first-level mux each
+  logic [FIRST_GROUPS-1:0] parity_q;  // of each bank
   logic [FIRST_GROUPS-1:0] first_q;
   logic [SECOND_GROUPS-1:0] second_q;
 
@@ -52,17 +55,41 @@ module gv_sched_busy #(
     end
   end
 
+  // A write flips its bank's parity exactly when it changes the bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int group = 0; group < FIRST_GROUPS; group++) busy_q[group] <= '0;
+      parity_q <= '0;
     end else if (clear_i) begin
       for (int group = 0; group < FIRST_GROUPS; group++) busy_q[group] <= '0;
+      parity_q <= '0;
     end else begin
       for (int group = 0; group < FIRST_GROUPS; group++) begin
         if (write_q && ((int'(waddr_q) >> FIRST_BITS) == group)) begin
           busy_q[group][waddr_q[FIRST_BITS-1:0]] <= wdata_q;
+          parity_q[group] <= parity_q[group] ^ busy_q[group][waddr_q[FIRST_BITS-1:0]] ^ wdata_q;
         end
       end
+    end
+  end
+
+  // BANK CHECK
+  // Every bank is checked in every cycle, one register stage for the bank
+  // parities and one for their OR.
+  logic [FIRST_GROUPS-1:0] bank_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_error_q   <= '0;
+      parity_error_o <= 1'b0;
+    end else if (clear_i) begin
+      bank_error_q   <= '0;
+      parity_error_o <= 1'b0;
+    end else begin
+      for (int group = 0; group < FIRST_GROUPS; group++) begin
+        bank_error_q[group] <= ^{busy_q[group], parity_q[group]};
+      end
+      parity_error_o <= |bank_error_q;
     end
   end
 
@@ -101,5 +128,6 @@ module gv_sched_busy #(
   assign unused_bits = ^{first_bucket_i, second_bucket_i, third_bucket_i};
 
   `GV_ASSERT_KNOWN(busy_write_known, we_i)
+  `GV_ASSERT(busy_no_parity_error, !parity_error_o)
 
 endmodule

@@ -21,6 +21,7 @@ module gv_sched_classify
     // TAKEN BUCKETS
     input  logic                             take_valid_i,
     input  logic [     BUCKET_ADDR_BITS-1:0] take_bucket_i,
+    input  logic                             take_parity_i,
     input  logic [                   FE-1:0] take_x_i,
     input  logic [                   FE-1:0] take_y_i,
     output logic [READ_QUEUE_COUNT_BITS-1:0] read_queue_count_o,
@@ -28,7 +29,9 @@ module gv_sched_classify
     // PAIRS WITH A PARKED POINT, room reserved through the pair queue count
     input  logic                             pair_valid_i,
     input  logic [     BUCKET_ADDR_BITS-1:0] pair_bucket_i,
+    input  logic                             pair_bucket_parity_i,
     input  logic [      STORE_ADDR_BITS-1:0] pair_entry_i,
+    input  logic                             pair_entry_parity_i,
     input  logic [                   FE-1:0] pair_x1_i,
     input  logic [                   FE-1:0] pair_y1_i,
     input  logic [                   FE-1:0] pair_x2_i,
@@ -58,6 +61,7 @@ module gv_sched_classify
     output slot_kind_e                        slot_kind_o,
     output logic       [BUCKET_ADDR_BITS-1:0] slot_bucket_o,
     output logic       [ STORE_ADDR_BITS-1:0] slot_entry_o,
+    output logic                              slot_parity_o,  // of kind, bucket and entry
     output logic       [              FE-1:0] slot_x1_o,
     output logic       [              FE-1:0] slot_y1_o,
     output logic       [              FE-1:0] slot_x2_o,
@@ -68,11 +72,13 @@ module gv_sched_classify
     output logic                       free_valid_o,
     input  logic                       free_ready_i,
     output logic [STORE_ADDR_BITS-1:0] free_entry_o,
+    output logic                       free_parity_o,
 
     output logic       win_fail_o,
-    output logic [1:0] absorb_o,    // points classified this cycle
-    output logic [5:0] held_o,      // points between the table and the outputs
-    output logic       quiet_o,     // nothing here can still add a slot
+    output logic       parity_error_o,
+    output logic [1:0] absorb_o,        // points classified this cycle
+    output logic [5:0] held_o,          // points between the table and the outputs
+    output logic       quiet_o,         // nothing here can still add a slot
     output logic       idle_o
 );
 
@@ -88,7 +94,7 @@ module gv_sched_classify
   localparam int CHUNK_BITS = 64;
   localparam int CHUNKS = (FE + CHUNK_BITS - 1) / CHUNK_BITS;
   localparam int PAD_BITS = CHUNKS * CHUNK_BITS;
-  localparam int CTL_BITS = BUCKET_ADDR_BITS + STORE_ADDR_BITS + 3;
+  localparam int CTL_BITS = BUCKET_ADDR_BITS + STORE_ADDR_BITS + 5;
 
   function automatic logic [QUEUE_PTR_BITS-1:0] next_ptr(input logic [QUEUE_PTR_BITS-1:0] ptr);
     return (ptr == QUEUE_PTR_BITS'(READ_QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -103,6 +109,7 @@ module gv_sched_classify
   // READ QUEUE
   // Points wait here from the lookup to the response of their bucket read.
   logic [BUCKET_ADDR_BITS-1:0] queue_bucket_q[READ_QUEUE_DEPTH];
+  logic [READ_QUEUE_DEPTH-1:0] queue_parity_q;
   logic [FE-1:0] queue_x_q[READ_QUEUE_DEPTH];
   logic [FE-1:0] queue_y_q[READ_QUEUE_DEPTH];
   logic [QUEUE_PTR_BITS-1:0] queue_tail_q, queue_issue_q, queue_head_q;
@@ -171,6 +178,7 @@ module gv_sched_classify
   always_ff @(posedge clk_i) begin
     if (take_valid_i) begin
       queue_bucket_q[queue_tail_q] <= take_bucket_i;
+      queue_parity_q[queue_tail_q] <= take_parity_i;
       queue_x_q[queue_tail_q] <= take_x_i;
       queue_y_q[queue_tail_q] <= take_y_i;
     end
@@ -180,11 +188,12 @@ module gv_sched_classify
   logic pair_queue_valid;
   logic [BUCKET_ADDR_BITS-1:0] pair_queue_bucket;
   logic [STORE_ADDR_BITS-1:0] pair_queue_entry;
+  logic pair_queue_bucket_parity, pair_queue_entry_parity;
   logic [FE-1:0] pair_queue_x1, pair_queue_y1, pair_queue_x2, pair_queue_y2;
   logic pair_queue_ready;
 
   gv_fifo #(
-      .WIDTH(BUCKET_ADDR_BITS + STORE_ADDR_BITS + 4 * FE),
+      .WIDTH(BUCKET_ADDR_BITS + STORE_ADDR_BITS + 2 + 4 * FE),
       .DEPTH(PAIR_QUEUE_DEPTH)
   ) u_pair_queue (
       .clk_i(clk_i),
@@ -192,12 +201,23 @@ module gv_sched_classify
       .flush_i(clear_i),
       .in_valid_i(pair_valid_i && !clear_i),
       .in_ready_o(pair_queue_ready),
-      .in_data_i({pair_bucket_i, pair_entry_i, pair_y2_i, pair_x2_i, pair_y1_i, pair_x1_i}),
+      .in_data_i({
+        pair_bucket_i,
+        pair_bucket_parity_i,
+        pair_entry_i,
+        pair_entry_parity_i,
+        pair_y2_i,
+        pair_x2_i,
+        pair_y1_i,
+        pair_x1_i
+      }),
       .out_valid_o(pair_queue_valid),
       .out_ready_i(pair_admit),
       .out_data_o({
         pair_queue_bucket,
+        pair_queue_bucket_parity,
         pair_queue_entry,
+        pair_queue_entry_parity,
         pair_queue_y2,
         pair_queue_x2,
         pair_queue_y1,
@@ -217,6 +237,7 @@ module gv_sched_classify
   logic [BUCKET_ADDR_BITS-1:0] stage1_bucket_q;
   logic [ STORE_ADDR_BITS-1:0] stage1_entry_q;
   logic stage1_occupied_q, stage1_uncorrectable_q;
+  logic stage1_bucket_parity_q, stage1_entry_parity_q;
   logic [FE-1:0] stage1_x1_q, stage1_y1_q, stage1_x2_q, stage1_y2_q;
   logic bucket_usable;
 
@@ -235,7 +256,9 @@ module gv_sched_classify
   always_ff @(posedge clk_i) begin
     if (response) begin
       stage1_bucket_q <= queue_bucket_q[queue_head_q];
+      stage1_bucket_parity_q <= queue_parity_q[queue_head_q];
       stage1_entry_q <= '0;
+      stage1_entry_parity_q <= 1'b0;
       stage1_occupied_q <= bucket_usable;
       stage1_uncorrectable_q <= brd_rsp_status_i.uncorrectable;
       stage1_x1_q <= bucket_usable ? brd_rsp_x_i : '0;
@@ -244,7 +267,9 @@ module gv_sched_classify
       stage1_y2_q <= queue_y_q[queue_head_q];
     end else if (pair_admit) begin
       stage1_bucket_q <= pair_queue_bucket;
+      stage1_bucket_parity_q <= pair_queue_bucket_parity;
       stage1_entry_q <= pair_queue_entry;
+      stage1_entry_parity_q <= pair_queue_entry_parity;
       stage1_occupied_q <= 1'b1;
       stage1_uncorrectable_q <= 1'b0;
       stage1_x1_q <= pair_queue_x1;
@@ -294,7 +319,13 @@ module gv_sched_classify
       .a_i(stage1_x2_q),
       .b_i(stage1_x1_q),
       .tag_i({
-        stage1_pair_q, stage1_entry_q, stage1_bucket_q, stage1_occupied_q, stage1_uncorrectable_q
+        stage1_pair_q,
+        stage1_entry_q,
+        stage1_entry_parity_q,
+        stage1_bucket_q,
+        stage1_bucket_parity_q,
+        stage1_occupied_q,
+        stage1_uncorrectable_q
       }),
       .out_valid_o(dx_valid),
       .sum_o(stage3_dx),
@@ -344,6 +375,7 @@ module gv_sched_classify
   logic [BUCKET_ADDR_BITS-1:0] stage4_bucket_q;
   logic [ STORE_ADDR_BITS-1:0] stage4_entry_q;
   logic stage4_pair_q, stage4_occupied_q, stage4_uncorrectable_q;
+  logic stage4_bucket_parity_q, stage4_entry_parity_q;
   logic [FE-1:0] stage4_x1_q, stage4_y1_q, stage4_x2_q, stage4_y2_q, stage4_dx_q, stage4_double_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -361,8 +393,15 @@ module gv_sched_classify
       stage4_dx_zero_q <= zero_chunks(stage3_dx);
       stage4_sum_zero_q <= zero_chunks(stage3_sum);
       stage4_y_equal_q <= zero_chunks(stage3_bucket_point[2*FE-1:FE] ^ stage3_new_point[2*FE-1:FE]);
-      {stage4_pair_q, stage4_entry_q, stage4_bucket_q, stage4_occupied_q, stage4_uncorrectable_q} <=
-          stage3_ctl;
+      {
+        stage4_pair_q,
+        stage4_entry_q,
+        stage4_entry_parity_q,
+        stage4_bucket_q,
+        stage4_bucket_parity_q,
+        stage4_occupied_q,
+        stage4_uncorrectable_q
+      } <= stage3_ctl;
       {stage4_y1_q, stage4_x1_q} <= stage3_bucket_point;
       {stage4_y2_q, stage4_x2_q} <= stage3_new_point;
       stage4_dx_q <= stage3_dx;
@@ -424,18 +463,24 @@ module gv_sched_classify
   end
 
   // OUTPUT QUEUES
-  logic write_push, write_ready, write_valid;
+  logic write_push, write_ready, write_valid, bwr_parity;
   logic slot_push, slot_fifo_ready, slot_fifo_valid;
   logic free_push, free_fifo_ready, free_fifo_valid;
   logic is_double;
+  logic write_parity, slot_parity;
 
   assign write_push = stage4_valid_q && to_write && !clear_i;
-  assign slot_push  = stage4_valid_q && to_slot && !clear_i;
-  assign free_push  = stage4_valid_q && to_free && !clear_i;
-  assign is_double  = (kind == OP_DBL_BUCKET) || (kind == OP_DBL_PAIR);
+  assign slot_push = stage4_valid_q && to_slot && !clear_i;
+  assign free_push = stage4_valid_q && to_free && !clear_i;
+  assign is_double = (kind == OP_DBL_BUCKET) || (kind == OP_DBL_PAIR);
+
+  // The parities of the bucket and the entry came along with them, and the
+  // op and the kind are added here.
+  assign write_parity = stage4_bucket_parity_q ^ (^write_op);
+  assign slot_parity = stage4_bucket_parity_q ^ stage4_entry_parity_q ^ (^kind);
 
   gv_fifo #(
-      .WIDTH(1 + BUCKET_ADDR_BITS + 2 * FE),
+      .WIDTH(2 + BUCKET_ADDR_BITS + 2 * FE),
       .DEPTH(WRITE_DEPTH)
   ) u_write_fifo (
       .clk_i      (clk_i),
@@ -443,17 +488,17 @@ module gv_sched_classify
       .flush_i    (clear_i),
       .in_valid_i (write_push),
       .in_ready_o (write_ready),
-      .in_data_i  ({write_op, stage4_bucket_q, write_y, write_x}),
+      .in_data_i  ({write_parity, write_op, stage4_bucket_q, write_y, write_x}),
       .out_valid_o(write_valid),
       .out_ready_i(bwr_ready_i && !clear_i),
-      .out_data_o ({bwr_op_o, bwr_bucket_o, bwr_y_o, bwr_x_o}),
+      .out_data_o ({bwr_parity, bwr_op_o, bwr_bucket_o, bwr_y_o, bwr_x_o}),
       .count_o    (write_count)
   );
 
   assign bwr_valid_o = write_valid && !clear_i;
 
   gv_fifo #(
-      .WIDTH(2 + BUCKET_ADDR_BITS + STORE_ADDR_BITS + 5 * FE),
+      .WIDTH(3 + BUCKET_ADDR_BITS + STORE_ADDR_BITS + 5 * FE),
       .DEPTH(SLOT_DEPTH)
   ) u_slot_fifo (
       .clk_i(clk_i),
@@ -462,6 +507,7 @@ module gv_sched_classify
       .in_valid_i(slot_push),
       .in_ready_o(slot_fifo_ready),
       .in_data_i({
+        slot_parity,
         kind,
         stage4_bucket_q,
         stage4_entry_q,
@@ -474,6 +520,7 @@ module gv_sched_classify
       .out_valid_o(slot_fifo_valid),
       .out_ready_i(slot_ready_i && !clear_i),
       .out_data_o({
+        slot_parity_o,
         slot_kind_o,
         slot_bucket_o,
         slot_entry_o,
@@ -489,7 +536,7 @@ module gv_sched_classify
   assign slot_valid_o = slot_fifo_valid && !clear_i;
 
   gv_fifo #(
-      .WIDTH(STORE_ADDR_BITS),
+      .WIDTH(STORE_ADDR_BITS + 1),
       .DEPTH(FREE_DEPTH)
   ) u_free_fifo (
       .clk_i      (clk_i),
@@ -497,10 +544,10 @@ module gv_sched_classify
       .flush_i    (clear_i),
       .in_valid_i (free_push),
       .in_ready_o (free_fifo_ready),
-      .in_data_i  (stage4_entry_q),
+      .in_data_i  ({stage4_entry_q, stage4_entry_parity_q}),
       .out_valid_o(free_fifo_valid),
       .out_ready_i(free_ready_i && !clear_i),
-      .out_data_o (free_entry_o),
+      .out_data_o ({free_entry_o, free_parity_o}),
       .count_o    (free_count)
   );
 
@@ -513,6 +560,19 @@ module gv_sched_classify
     end else begin
       win_fail_o <= stage4_valid_q && failed && !clear_i;
     end
+  end
+
+  // PARITY CHECKS
+  // A bucket read is checked as it is issued and a direct write as it
+  // leaves. Slots and freed entries are checked where they are used.
+  logic read_error, write_error;
+
+  assign read_error  = read_fire && (^{brd_bucket_o, queue_parity_q[queue_issue_q]});
+  assign write_error = bwr_valid_o && bwr_ready_i && (^{bwr_parity, bwr_op_o, bwr_bucket_o});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) parity_error_o <= 1'b0;
+    else parity_error_o <= (read_error || write_error) && !clear_i;
   end
 
   // STATUS
@@ -538,6 +598,7 @@ module gv_sched_classify
              (stage3_live_q && !clear_i) |-> (dx_valid && sum_valid && double_valid))
   `GV_ASSERT(classify_no_zero_den, slot_push |-> (is_double ? !(&zero_chunks(stage4_double_q
                                    )) : !same_x))
+  `GV_ASSERT(classify_no_parity_error, !(read_error || write_error))
   `GV_ASSERT_HANDSHAKE(classify_brd, brd_valid_o, brd_ready_i, brd_bucket_o, clk_i,
                        rst_ni && !clear_i)
 

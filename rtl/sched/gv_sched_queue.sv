@@ -92,6 +92,8 @@ module gv_sched_queue #(
   assign count_o = ram_count_q + COUNT_BITS'(buffer_count) + COUNT_BITS'(read_q);
 
   `GV_ASSERT(queue_no_overflow, push_i |-> (ram_count_q < COUNT_BITS'(DEPTH)))
+  `GV_ASSERT(queue_read_range, read |-> (32'(rd_ptr_q) < DEPTH))
+  `GV_ASSERT(queue_write_range, push_i |-> (32'(wr_ptr_q) < DEPTH))
   `GV_ASSERT(queue_pop_valid, pop_i |-> out_valid_o)
   `GV_ASSERT(queue_buffer_room, (read_q && !clear_i) |-> buffer_ready)
 
