@@ -62,6 +62,8 @@ def sim_command(case, path, work, simulator):
             "--define", f"GV_WINDOW_BITS={build['window_bits']}",
             "--define", f"GV_BATCH_MAX={build['batch_max']}",
             "--plusarg", f"+case={work / 'data' / 'case.txt'}"]
+    if "store_depth" in build:
+        cmd += ["--define", f"GV_STORE_DEPTH={build['store_depth']}"]
     if case.get("random_init", True):
         cmd += ["--rand-init", "gv_msm"]
     return cmd

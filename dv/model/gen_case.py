@@ -67,6 +67,7 @@ STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTE
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
 ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
+UPSET_TARGETS = {"bucket": 0, "mul": 1, "park": 2, "store": 3}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
 
@@ -227,6 +228,8 @@ class CaseWriter:
         eng, case = self.eng, self.case
         self.emit("cfg", eng.fe, eng.cb, eng.pb, eng.c, eng.nw, eng.nb, eng.batch_max)
         self.emit("watchdog", case.get("watchdog_cycles", 2_000_000))
+        for name in case.get("sched_events", []):
+            self.emit("event", name)
         mem = case.get("memory", {})
         self.emit("mem", mem.get("latency", 200), mem.get("backpressure", 25), int(mem.get("reorder", True)),
                   case.get("seed", 1))
@@ -266,6 +269,7 @@ class CaseWriter:
     def write_upsets(self, seq, job, passes):
         for upset in job.get("upsets", []):
             mul = upset["target"] == "mul"
+            target = UPSET_TARGETS[upset["target"]]
             by_cycle = "cycle" in upset
             bucket = upset.get("bucket", -1)
             if bucket == "auto":
@@ -276,7 +280,7 @@ class CaseWriter:
             origin = UPSET_ORIGINS[upset.get("from", "read")]
             if origin == 2 and not by_cycle:
                 raise ValueError("an upset that follows another needs a cycle offset")
-            self.emit("upset", seq, upset["pass"], int(mul), origin,
+            self.emit("upset", seq, upset["pass"], target, origin,
                       int(by_cycle), upset["cycle"] if by_cycle else upset["nth"], bucket,
                       upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
 

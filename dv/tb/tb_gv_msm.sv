@@ -10,6 +10,9 @@
 `ifndef GV_BATCH_MAX
 `define GV_BATCH_MAX 256
 `endif
+`ifndef GV_STORE_DEPTH
+`define GV_STORE_DEPTH (gv_pkg::BATCH_CTX * `GV_BATCH_MAX + 32)
+`endif
 
 `define GV_CC(name) gv_curve_pkg::`GV_CURVE``_``name
 
@@ -26,6 +29,9 @@ module tb_gv_msm;
   localparam int NW = num_windows(SB, C);
   localparam int NB = num_buckets(C);
   localparam int BW = (2 * FE + 63) / 64;  // 64-bit words of a bucket entry
+  localparam int STORE_DEPTH = `GV_STORE_DEPTH;
+  localparam int SCHED_PARK_BITS = $clog2(STORE_DEPTH) + 2;  // parked, entry, parity
+  localparam int SCHED_BANK_BITS = (C - 1 < 5) ? C - 1 : 5;  // busy bits of one bank
   localparam int MAX_SHOWN = 5;
   localparam int POLL_CYCLES = 4096;
 
@@ -82,7 +88,8 @@ module tb_gv_msm;
       .MONT_R3    (`GV_CC(MONT_R3) [FE-1:0]),
       .B_MONT     (`GV_CC(B_MONT) [FE-1:0]),
       .B3_MONT    (`GV_CC(B3_MONT) [FE-1:0]),
-      .R_ORDER    (`GV_CC(ORDER))
+      .R_ORDER    (`GV_CC(ORDER)),
+      .SCHED_STORE_DEPTH(STORE_DEPTH)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -468,7 +475,8 @@ module tb_gv_msm;
   typedef struct {
     int               seq;
     int               pass;
-    bit               mul;             // multiplier result, else bucket entry
+    int               target;          // UPSET_BUCKET, UPSET_MUL, UPSET_PARK or UPSET_STORE
+    bit               mul;             // multiplier result
     bit               from_accum;      // counted from accum_done, else from the pass's first read
     bit               follows;         // N cycles after the upset listed before it, on its bucket
     bit               by_cycle;        // N is a cycle offset, else the N-th write or result
@@ -486,6 +494,11 @@ module tb_gv_msm;
 
   upset_t upsets[$];
   logic [FE-1:0] mul_forced;
+
+  localparam int UPSET_BUCKET = 0;
+  localparam int UPSET_MUL = 1;
+  localparam int UPSET_PARK = 2;  // parking slot of a bucket with a parked point
+  localparam int UPSET_STORE = 3;  // collision store word of a parked point
 
   function automatic bit upset_live(input int i);
     if (upsets[i].follows && (i == 0 || !upsets[i-1].done)) return 1'b0;
@@ -527,6 +540,74 @@ module tb_gv_msm;
     return -1;
   endfunction
 
+  function automatic bit sched_busy(input int b);
+    return dut.u_sched.u_table.u_busy.busy_q[b>>SCHED_BANK_BITS][b%(1<<SCHED_BANK_BITS)];
+  endfunction
+
+  // SCHEDULER EVENTS
+  // A case can require that an event was seen, so that it keeps reaching the path it aims at.
+  int sched_events[string];
+  string sched_required[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_sched.u_table.do_wait_entry) sched_events["entry_wait"]++;
+      if (dut.u_sched.store_full) sched_events["store_full"]++;
+      if (dut.u_sched.parity_error) sched_events["parity_error"]++;
+      if (dut.u_sched.u_classify.stage4_valid_q && dut.u_sched.u_classify.failed) begin
+        if (dut.u_sched.u_classify.stage4_pair_q) sched_events["pair_mismatch"]++;
+        else if (dut.u_sched.u_classify.stage4_occupied_q) sched_events["bucket_mismatch"]++;
+      end
+    end
+  end
+
+  function automatic void sched_events_check();
+    foreach (sched_events[name]) $display("METRIC sched %s=%0d", name, sched_events[name]);
+    foreach (sched_required[i])
+      if (!sched_events.exists(sched_required[i]))
+        mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
+  endfunction
+
+  // A parking slot that the table stages hold or wrote in the last three cycles may be
+  // overwritten before it is read again, so it is not chosen.
+  function automatic bit sched_slot_quiet(input int b);
+    if (dut.u_sched.u_table.first_q.valid && dut.u_sched.u_table.first_q.bucket == b) return 0;
+    if (dut.u_sched.u_table.second_q.valid && dut.u_sched.u_table.second_q.bucket == b) return 0;
+    if (dut.u_sched.u_table.third_q.valid && dut.u_sched.u_table.third_q.bucket == b) return 0;
+    if (dut.u_sched.u_table.history0_q.valid && dut.u_sched.u_table.history0_q.bucket == b)
+      return 0;
+    if (dut.u_sched.u_table.history1_q.valid && dut.u_sched.u_table.history1_q.bucket == b)
+      return 0;
+    if (dut.u_sched.u_table.history2_q.valid && dut.u_sched.u_table.history2_q.bucket == b)
+      return 0;
+    return 1;
+  endfunction
+
+  // SCHEDULER UPSETS
+  // The first bucket found busy with a parked point, and quiet in the table stages, takes the
+  // upset, in its parking slot or in the collision store word of the parked point.
+  function automatic bit sched_upset(input int i);
+    for (int b = 0; b < NB; b++) begin
+      automatic logic [SCHED_PARK_BITS-1:0] slot = dut.u_sched.u_table.u_parking.mem[b];
+      automatic int entry = int'(slot[SCHED_PARK_BITS-2:1]);
+      if (!sched_busy(b) || !slot[SCHED_PARK_BITS-1] || $isunknown(slot)) continue;
+      if (!sched_slot_quiet(b)) continue;
+      if (upsets[i].target == UPSET_PARK) begin
+        slot[upsets[i].bit0] = ~slot[upsets[i].bit0];
+        dut.u_sched.u_table.u_parking.mem[b] = slot;
+        upset_applied(i, $sformatf("parking slot of bucket %0d bit=%0d", b, upsets[i].bit0));
+      end else begin
+        automatic logic [2*FE:0] word = dut.u_sched.u_table.u_store.u_words.mem[entry];
+        word[upsets[i].bit0] = ~word[upsets[i].bit0];
+        dut.u_sched.u_table.u_store.u_words.mem[entry] = word;
+        upset_applied(i, $sformatf("store entry %0d of bucket %0d bit=%0d", entry, b,
+                                   upsets[i].bit0));
+      end
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Upsets are applied at the falling edge, so that a forced result is what every consumer
   // samples at the next rising edge. The force is released in the inactive region of that edge,
   // before its nonblocking updates, so the following result is not held at the forced value.
@@ -536,6 +617,11 @@ module tb_gv_msm;
       if (!rst_n) continue;
       for (int i = 0; i < upsets.size(); i++) begin
         if (!upset_live(i)) continue;
+        if (upsets[i].target == UPSET_PARK || upsets[i].target == UPSET_STORE) begin
+          if (cycle < upset_origin(i) + upsets[i].n) continue;
+          if (sched_upset(i)) break;
+          continue;
+        end
         if (!upsets[i].mul) begin
           automatic int b = upsets[i].bucket;
           logic [72*BW-1:0] entry;
@@ -1175,7 +1261,8 @@ module tb_gv_msm;
     upset_t upset;
     upset.seq = n[0];
     upset.pass = n[1];
-    upset.mul = n[2] != 0;
+    upset.target = n[2];
+    upset.mul = n[2] == UPSET_MUL;
     upset.from_accum = n[3] == 1;
     upset.follows = n[3] == 2;
     upset.by_cycle = n[4] != 0;
@@ -1255,6 +1342,10 @@ module tb_gv_msm;
                         ));
         end
         "watchdog": code = $fscanf(fd, "%d", watchdog);
+        "event": begin
+          code = $fscanf(fd, "%s", word);
+          sched_required.push_back(word);
+        end
         "mem": begin
           code = $fscanf(fd, "%d %d %d %d", d[0], d[1], d[2], d[3]);
           u_mem.configure(d[0], d[1], d[2] != 0, d[3]);
@@ -1379,6 +1470,7 @@ module tb_gv_msm;
           reg_read(REG_CNT_ECC_UNCORR, d[0]);
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_mem.outstanding_peak);
+          sched_events_check();
           finish_test("");
           break;
         end
