@@ -78,17 +78,17 @@ module tb_gv_msm;
   logic irq;
 
   gv_msm #(
-      .FIELD_BITS (FE),
-      .SCALAR_BITS(SB),
-      .WINDOW_BITS(C),
-      .BATCH_MAX  (BATCH),
-      .P_MOD      (`GV_CC(P) [FE-1:0]),
-      .P_NINV     (`GV_CC(P_NINV)),
-      .MONT_ONE   (`GV_CC(MONT_ONE) [FE-1:0]),
-      .MONT_R3    (`GV_CC(MONT_R3) [FE-1:0]),
-      .B_MONT     (`GV_CC(B_MONT) [FE-1:0]),
-      .B3_MONT    (`GV_CC(B3_MONT) [FE-1:0]),
-      .R_ORDER    (`GV_CC(ORDER)),
+      .FIELD_BITS       (FE),
+      .SCALAR_BITS      (SB),
+      .WINDOW_BITS      (C),
+      .BATCH_MAX        (BATCH),
+      .P_MOD            (`GV_CC(P) [FE-1:0]),
+      .P_NINV           (`GV_CC(P_NINV)),
+      .MONT_ONE         (`GV_CC(MONT_ONE) [FE-1:0]),
+      .MONT_R3          (`GV_CC(MONT_R3) [FE-1:0]),
+      .B_MONT           (`GV_CC(B_MONT) [FE-1:0]),
+      .B3_MONT          (`GV_CC(B3_MONT) [FE-1:0]),
+      .R_ORDER          (`GV_CC(ORDER)),
       .SCHED_STORE_DEPTH(STORE_DEPTH)
   ) dut (
       .clk_i           (clk),
@@ -548,12 +548,17 @@ module tb_gv_msm;
   // A case can require that an event was seen, so that it keeps reaching the path it aims at.
   int sched_events[string];
   string sched_required[$];
+  int store_peak = 0;  // collision store entries in use
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_sched.u_table.do_wait_entry) sched_events["entry_wait"]++;
       if (dut.u_sched.store_full) sched_events["store_full"]++;
       if (dut.u_sched.parity_error) sched_events["parity_error"]++;
+      if (int'(dut.u_sched.u_table.u_store.never_used_q) -
+          int'(dut.u_sched.u_table.u_store.free_count) > store_peak)
+        store_peak = int'(dut.u_sched.u_table.u_store.never_used_q) -
+            int'(dut.u_sched.u_table.u_store.free_count);
       if (dut.u_sched.u_classify.stage4_valid_q && dut.u_sched.u_classify.failed) begin
         if (dut.u_sched.u_classify.stage4_pair_q) sched_events["pair_mismatch"]++;
         else if (dut.u_sched.u_classify.stage4_occupied_q) sched_events["bucket_mismatch"]++;
@@ -562,10 +567,11 @@ module tb_gv_msm;
   end
 
   function automatic void sched_events_check();
+    $display("METRIC sched store_peak=%0d of %0d", store_peak, STORE_DEPTH);
     foreach (sched_events[name]) $display("METRIC sched %s=%0d", name, sched_events[name]);
     foreach (sched_required[i])
-      if (!sched_events.exists(sched_required[i]))
-        mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
+    if (!sched_events.exists(sched_required[i]))
+      mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
   endfunction
 
   // A parking slot that the table stages hold or wrote in the last three cycles may be
@@ -600,8 +606,8 @@ module tb_gv_msm;
         automatic logic [2*FE:0] word = dut.u_sched.u_table.u_store.u_words.mem[entry];
         word[upsets[i].bit0] = ~word[upsets[i].bit0];
         dut.u_sched.u_table.u_store.u_words.mem[entry] = word;
-        upset_applied(i, $sformatf("store entry %0d of bucket %0d bit=%0d", entry, b,
-                                   upsets[i].bit0));
+        upset_applied(i, $sformatf("store entry %0d of bucket %0d bit=%0d", entry, b, upsets[i].bit0
+                      ));
       end
       return 1'b1;
     end
