@@ -170,8 +170,11 @@ holds one occupancy bit per bucket. Both are observation points of the
 testbench, as is the ``accum_done`` net of ``gv_msm``. The testbench injects
 bucket upsets by flipping bits of ``u_reduce.u_bucket_ram.mem`` (data or
 check bits), and multiplier upsets by forcing ``u_fmul.res_data_o`` for one
-cycle while a bit of ``u_fmul.res_valid_o`` is high. The RTL has no injection
-port.
+cycle while a bit of ``u_fmul.res_valid_o`` is high. Scheduler upsets flip a
+bit of a parking slot (``u_sched.u_table.u_parking.mem``, parked flag on top,
+then the entry, parity in bit 0) or of a collision store word
+(``u_sched.u_table.u_store.u_words.mem``, parity on top of ``{y, x}``) of a
+bucket that is busy with a parked point. The RTL has no injection port.
 
 Batches
 -------
@@ -229,7 +232,8 @@ it.
    * - ``sched_fail``, ``finv_fail``
      - sched, finv to reduce
      - one-cycle pulse that marks the pass's window failed (an impossible
-       classification, a zero at the inverter)
+       classification or a parity error in the scheduler, a zero at the
+       inverter)
 
 Collisions
 ----------
@@ -238,13 +242,54 @@ A point whose bucket is busy is parked in the bucket's parking slot, in an
 entry of the collision store. A second point for the same busy bucket is not
 held back: it forms a pair addition with the parked point, which empties the
 parking slot in the same table stage. The pair is classified like a bucket
-addition (equal points double, opposite points cancel and free the entry,
-equal x with any other y marks the window failed), and its result comes back
-on ``pair`` into the parked point's entry and is looked up again. When a
-bucket's write lands and a point is parked, that point moves to the re-entry
-queue. Re-entries and pair results go ahead of fresh points. Only a fresh
-point that must be parked needs a free entry, and the store holds
-``3 * BATCH_MAX + 32`` entries.
+addition (equal points double, opposite points cancel and free the entry),
+and its result comes back on ``pair`` into the parked point's entry and is
+looked up again. When a bucket's write lands and a point is parked, that
+point moves to the re-entry queue. Re-entries and pair results go ahead of
+fresh points. Only a fresh point that must be parked needs a free entry, and
+the store holds ``3 * BATCH_MAX + 32`` entries.
+
+Equal x with any other y is not a curve case. It marks the window failed and
+then ends like a cancellation, so that the pass can finish and the window is
+rerun. A pair frees the parked point's entry (the other point's entry was
+freed at the table stage). Against a bucket, the bucket is written back
+unchanged, and its landed write clears the busy bit.
+
+A full store never stalls the table stage. A fresh point that finds its
+bucket busy with an empty parking slot and no free entry leaves the stage and
+waits in its lookup context until an entry is freed, then looks up again.
+Fresh points may hold at most seven of the eight contexts, so re-entries
+keep a context, and releases need none. A waiting context does not count as
+pending work for the closure rule, so the open batch closes, its slots
+retire, and the releases and re-entries that follow free entries.
+
+Scheduler parity
+----------------
+
+The scheduler stores one even parity bit with every bucket index, collision
+entry, slot kind and write op that it holds, and with every collision store
+word. The bits are formed where the values enter the scheduler and travel
+with them, so one check covers every buffer on the way:
+
+- the bucket of each lookup and release at the table stage (input buffers,
+  lookup contexts, re-entry queue), the parking slot of a busy bucket, and
+  the entry of a stored point as it leaves its context
+- each collision store word as it is read, and each free-list and re-entry
+  word as it is popped
+- each bucket read as it is issued and each direct bucket write as it leaves
+- each op (batch, slot, kind, bucket, entry) as it leaves for gv_padd
+
+The busy bits carry one parity bit for each bank of 32 bits, and every bank
+is checked in every cycle.
+
+A parity error marks the window failed on ``sched_fail``, which leads to the
+normal retry, and the scheduler abandons the rest of the pass. Fresh points
+and pair results are taken and dropped, queued re-entries are dropped, and no
+new lookup is issued, while the work already past the table stage finishes.
+``accum_done`` follows once the stages, the classification and the batches
+are idle, whatever the lookup contexts and busy bits still hold, because a
+bad index may already have lost a release. The next ``pass_start`` clears
+the scheduler.
 
 Reduction
 ---------
@@ -314,11 +359,11 @@ of 256.
        plus one per recheck, never more than one per cycle
    * - gv_sched
      - collision store, re-entry queue, free list
-     - 800 entries of 762 bits, 800 of 23 bits, 800 of 10 bits
+     - 800 entries of 763 bits, 800 of 24 bits, 800 of 11 bits
      - one write and one read each
    * - gv_sched
      - parking slots
-     - 4,096 entries of 11 bits
+     - 4,096 entries of 12 bits
      - one write and one read
    * - gv_fmul
      - post-lane operand delay line
