@@ -47,7 +47,7 @@ module tb_gv_msm;
                   cycle,
                   current_seq,
                   job_pass,
-                  u_mem.reads.size()
+                  u_harness.u_mem.reads.size()
                   ));
   end
 
@@ -59,19 +59,9 @@ module tb_gv_msm;
   logic [3:0] s_wstrb;
   logic [1:0] s_bresp, s_rresp;
 
-  logic m_awvalid, m_awready, m_wvalid, m_wready, m_wlast, m_bvalid, m_bready;
-  logic m_arvalid, m_arready, m_rvalid, m_rready, m_rlast;
-  logic [AXI_ID_BITS-1:0] m_awid, m_bid, m_arid, m_rid;
-  logic [AXI_ADDR_BITS-1:0] m_awaddr, m_araddr;
-  logic [AXI_LEN_BITS-1:0] m_awlen, m_arlen;
-  logic [2:0] m_awsize, m_arsize, m_awprot, m_arprot;
-  logic [1:0] m_awburst, m_arburst, m_bresp, m_rresp;
-  logic [3:0] m_awcache, m_arcache;
-  logic [AXI_DATA_BITS-1:0] m_wdata, m_rdata;
-  logic [AXI_STRB_BITS-1:0] m_wstrb;
   logic irq;
 
-  gv_msm #(
+  tb_gv_harness #(
       .FIELD_BITS (FE),
       .SCALAR_BITS(SB),
       .WINDOW_BITS(C),
@@ -83,13 +73,12 @@ module tb_gv_msm;
       .B_MONT     (`GV_CC(B_MONT) [FE-1:0]),
       .B3_MONT    (`GV_CC(B3_MONT) [FE-1:0]),
       .R_ORDER    (`GV_CC(ORDER))
-  ) dut (
+  ) u_harness (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .s_axil_awvalid_i(s_awvalid),
       .s_axil_awready_o(s_awready),
       .s_axil_awaddr_i (s_awaddr),
-      .s_axil_awprot_i (3'b000),
       .s_axil_wvalid_i (s_wvalid),
       .s_axil_wready_o (s_wready),
       .s_axil_wdata_i  (s_wdata),
@@ -100,83 +89,11 @@ module tb_gv_msm;
       .s_axil_arvalid_i(s_arvalid),
       .s_axil_arready_o(s_arready),
       .s_axil_araddr_i (s_araddr),
-      .s_axil_arprot_i (3'b000),
       .s_axil_rvalid_o (s_rvalid),
       .s_axil_rready_i (s_rready),
       .s_axil_rdata_o  (s_rdata),
       .s_axil_rresp_o  (s_rresp),
-      .m_axi_awvalid_o (m_awvalid),
-      .m_axi_awready_i (m_awready),
-      .m_axi_awid_o    (m_awid),
-      .m_axi_awaddr_o  (m_awaddr),
-      .m_axi_awlen_o   (m_awlen),
-      .m_axi_awsize_o  (m_awsize),
-      .m_axi_awburst_o (m_awburst),
-      .m_axi_awcache_o (m_awcache),
-      .m_axi_awprot_o  (m_awprot),
-      .m_axi_wvalid_o  (m_wvalid),
-      .m_axi_wready_i  (m_wready),
-      .m_axi_wdata_o   (m_wdata),
-      .m_axi_wstrb_o   (m_wstrb),
-      .m_axi_wlast_o   (m_wlast),
-      .m_axi_bvalid_i  (m_bvalid),
-      .m_axi_bready_o  (m_bready),
-      .m_axi_bid_i     (m_bid),
-      .m_axi_bresp_i   (m_bresp),
-      .m_axi_arvalid_o (m_arvalid),
-      .m_axi_arready_i (m_arready),
-      .m_axi_arid_o    (m_arid),
-      .m_axi_araddr_o  (m_araddr),
-      .m_axi_arlen_o   (m_arlen),
-      .m_axi_arsize_o  (m_arsize),
-      .m_axi_arburst_o (m_arburst),
-      .m_axi_arcache_o (m_arcache),
-      .m_axi_arprot_o  (m_arprot),
-      .m_axi_rvalid_i  (m_rvalid),
-      .m_axi_rready_o  (m_rready),
-      .m_axi_rid_i     (m_rid),
-      .m_axi_rdata_i   (m_rdata),
-      .m_axi_rresp_i   (m_rresp),
-      .m_axi_rlast_i   (m_rlast),
       .irq_o           (irq)
-  );
-
-  tb_axi_mem u_mem (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .awvalid_i(m_awvalid),
-      .awready_o(m_awready),
-      .awid_i   (m_awid),
-      .awaddr_i (m_awaddr),
-      .awlen_i  (m_awlen),
-      .awsize_i (m_awsize),
-      .awburst_i(m_awburst),
-      .awcache_i(m_awcache),
-      .awprot_i (m_awprot),
-      .wvalid_i (m_wvalid),
-      .wready_o (m_wready),
-      .wdata_i  (m_wdata),
-      .wstrb_i  (m_wstrb),
-      .wlast_i  (m_wlast),
-      .bvalid_o (m_bvalid),
-      .bready_i (m_bready),
-      .bid_o    (m_bid),
-      .bresp_o  (m_bresp),
-      .arvalid_i(m_arvalid),
-      .arready_o(m_arready),
-      .arid_i   (m_arid),
-      .araddr_i (m_araddr),
-      .arlen_i  (m_arlen),
-      .arsize_i (m_arsize),
-      .arburst_i(m_arburst),
-      .arcache_i(m_arcache),
-      .arprot_i (m_arprot),
-      .rvalid_o (m_rvalid),
-      .rready_i (m_rready),
-      .rid_o    (m_rid),
-      .rdata_o  (m_rdata),
-      .rresp_o  (m_rresp),
-      .rlast_o  (m_rlast)
   );
 
   // RESULTS
@@ -199,8 +116,9 @@ module tb_gv_msm;
       errors++;
       $error("%s", reason);
     end
-    if (u_mem.protocol_errors != 0 && first_failure == "") first_failure = "memory protocol error";
-    if (errors == 0 && u_mem.protocol_errors == 0) $display("TEST PASSED");
+    if (u_harness.u_mem.protocol_errors != 0 && first_failure == "")
+      first_failure = "memory protocol error";
+    if (errors == 0 && u_harness.u_mem.protocol_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s", first_failure);
     $finish;
   endtask
@@ -309,10 +227,10 @@ module tb_gv_msm;
   // From a random start state the internal reset may see no falling edge, so flops only clear
   // on the first clock and the design's own checks are held off until then.
   task automatic apply_reset(input int cycles);
-    $assertoff(0, dut);
+    $assertoff(0, u_harness.dut);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
-    $asserton(0, dut);
+    $asserton(0, u_harness.dut);
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -324,18 +242,19 @@ module tb_gv_msm;
 
   always @(posedge clk) begin
     reset_edges <= rst_n ? 0 : reset_edges + 1;
-    if (!rst_n && reset_edges >= 2 && (s_awready || s_wready || s_arready || m_rready || m_bready || m_arvalid || m_awvalid ||
-                   m_wvalid || s_bvalid || s_rvalid))
+    if (!rst_n && reset_edges >= 2 && (s_awready || s_wready || s_arready || s_bvalid || s_rvalid ||
+         u_harness.m_rready || u_harness.m_bready || u_harness.m_arvalid ||
+         u_harness.m_awvalid || u_harness.m_wvalid))
       mismatch($sformatf(
                "during reset: ready %b%b%b%b%b valid %b%b%b%b%b (awready wready arready rready bready, arvalid awvalid wvalid bvalid rvalid)",
                s_awready,
                s_wready,
                s_arready,
-               m_rready,
-               m_bready,
-               m_arvalid,
-               m_awvalid,
-               m_wvalid,
+               u_harness.m_rready,
+               u_harness.m_bready,
+               u_harness.m_arvalid,
+               u_harness.m_awvalid,
+               u_harness.m_wvalid,
                s_bvalid,
                s_rvalid
                ));
@@ -410,8 +329,9 @@ module tb_gv_msm;
 
   always @(posedge clk) begin
     if (reduce_open && rst_n) begin
-      for (int i = 0; i < FMUL_CLIENTS; i++) reduce_results[i] += dut.u_fmul.res_valid_o[i];
-      if (dut.u_fmul.res_valid_o[FC_REDUCE]) begin
+      for (int i = 0; i < FMUL_CLIENTS; i++)
+      reduce_results[i] += u_harness.dut.u_fmul.res_valid_o[i];
+      if (u_harness.dut.u_fmul.res_valid_o[FC_REDUCE]) begin
         if (reduce_results[FC_REDUCE] > 1 && cycle - reduce_last_result > reduce_gap) begin
           reduce_gap = int'(cycle - reduce_last_result);
           reduce_gap_index = reduce_results[FC_REDUCE] - 1;
@@ -503,7 +423,7 @@ module tb_gv_msm;
   bit checks_held = 1'b0;
 
   function automatic void upset_applied(input int i, input string what);
-    if (!checks_held) $assertoff(0, dut);
+    if (!checks_held) $assertoff(0, u_harness.dut);
     checks_held = 1'b1;
     upsets[i].done = 1'b1;
     upsets[i].applied = cycle;
@@ -515,11 +435,11 @@ module tb_gv_msm;
 
   function automatic int pick_occupied(input int draw);
     int count = 0;
-    for (int b = 0; b < NB; b++) count += dut.u_reduce.occupied_q[b];
+    for (int b = 0; b < NB; b++) count += u_harness.dut.u_reduce.occupied_q[b];
     if (count == 0) return -1;
     draw = draw % count;
     for (int b = 0; b < NB; b++) begin
-      if (dut.u_reduce.occupied_q[b]) begin
+      if (u_harness.dut.u_reduce.occupied_q[b]) begin
         if (draw == 0) return b;
         draw--;
       end
@@ -540,7 +460,7 @@ module tb_gv_msm;
           automatic int b = upsets[i].bucket;
           logic [72*BW-1:0] entry;
           if (!upsets[i].by_cycle) begin
-            entry = dut.u_reduce.u_bucket_ram.mem[b];
+            entry = u_harness.dut.u_reduce.u_bucket_ram.mem[b];
             if (upsets[i].count < 0) upsets[i].count = 0;
             else if (entry !== upsets[i].last) upsets[i].count++;
             upsets[i].last = entry;
@@ -550,7 +470,7 @@ module tb_gv_msm;
             if (upsets[i].follows) b = upsets[i-1].applied_bucket;
             else if (b < 0) b = pick_occupied(-1 - b);
             if (b < 0) continue;
-            entry = dut.u_reduce.u_bucket_ram.mem[b];
+            entry = u_harness.dut.u_reduce.u_bucket_ram.mem[b];
           end
 
           // A follow-up upset must meet its bucket before the reduction reads it.
@@ -563,19 +483,19 @@ module tb_gv_msm;
           upsets[i].applied_bucket = b;
           entry[upsets[i].bit0] = ~entry[upsets[i].bit0];
           if (upsets[i].bit1 >= 0) entry[upsets[i].bit1] = ~entry[upsets[i].bit1];
-          dut.u_reduce.u_bucket_ram.mem[b] = entry;
+          u_harness.dut.u_reduce.u_bucket_ram.mem[b] = entry;
           upset_applied(i, $sformatf(
                         "bucket=%0d occupied=%0d bits=%0d,%0d",
                         b,
-                        dut.u_reduce.occupied_q[b],
+                        u_harness.dut.u_reduce.occupied_q[b],
                         upsets[i].bit0,
                         upsets[i].bit1
                         ));
         end else begin
           automatic
           bit
-          valid = upsets[i].client < 0 ? |dut.u_fmul.res_valid_o :
-              dut.u_fmul.res_valid_o[upsets[i].client];
+          valid = upsets[i].client < 0 ? |u_harness.dut.u_fmul.res_valid_o :
+              u_harness.dut.u_fmul.res_valid_o[upsets[i].client];
           if (!valid) continue;
           if (upsets[i].by_cycle) begin
             if (cycle < upset_origin(i) + upsets[i].n) continue;
@@ -583,15 +503,16 @@ module tb_gv_msm;
             upsets[i].count++;
             if (upsets[i].count < upsets[i].n) continue;
           end
-          mul_forced = dut.u_fmul.res_data_o;
+          mul_forced = u_harness.dut.u_fmul.res_data_o;
           mul_forced[upsets[i].bit0] = ~mul_forced[upsets[i].bit0];
           upset_applied(i, $sformatf(
-                        "result valid=%b bit=%0d", dut.u_fmul.res_valid_o, upsets[i].bit0));
-          force dut.u_fmul.res_data_o = mul_forced;
+                        "result valid=%b bit=%0d", u_harness.dut.u_fmul.res_valid_o, upsets[i].bit0
+                        ));
+          force u_harness.dut.u_fmul.res_data_o = mul_forced;
           @(posedge clk);
-          #0 release dut.u_fmul.res_data_o;
+          #0 release u_harness.dut.u_fmul.res_data_o;
           @(negedge clk);
-          if (|dut.u_fmul.res_valid_o && dut.u_fmul.res_data_o === mul_forced)
+          if (|u_harness.dut.u_fmul.res_valid_o && u_harness.dut.u_fmul.res_data_o === mul_forced)
             mismatch("forced multiplier result held into the next cycle");
           break;
         end
@@ -602,14 +523,14 @@ module tb_gv_msm;
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
-      if (m_arvalid && (m_arid == ID_SCALAR || m_arid == ID_POINT) && !pass_read_seen) begin
+      if (u_harness.m_arvalid && (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT) && !pass_read_seen) begin
         pass_read_seen = 1'b1;
         pass_first_read = cycle;
         in_reduce = 1'b0;
         pass_upset = 1'b0;
         pass_mul_cycles = 0;
         job_pass++;
-        u_mem.restart_peak();
+        u_harness.u_mem.restart_peak();
         foreach (upsets[i]) begin
           if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
             upsets[i].count = upsets[i].mul ? 0 : -1;
@@ -617,18 +538,18 @@ module tb_gv_msm;
         reduce_close("read");
         host_event(EV_READ, current_seq, job_pass);
       end
-      if (pass_read_seen && !in_reduce && |dut.u_fmul.res_valid_o) pass_mul_cycles++;
-      if (m_arvalid && m_arready) begin
-        if (m_arid == ID_DESC) begin
+      if (pass_read_seen && !in_reduce && |u_harness.dut.u_fmul.res_valid_o) pass_mul_cycles++;
+      if (u_harness.m_arvalid && u_harness.m_arready) begin
+        if (u_harness.m_arid == ID_DESC) begin
           longint unsigned slot;
-          slot = (m_araddr - dring_base) >> 6;
+          slot = (u_harness.m_araddr - dring_base) >> 6;
           desc_reads++;
-          if (m_araddr < dring_base || slot > ring_mask || m_araddr[5:0] != 0)
-            mismatch($sformatf("descriptor read at %h outside the ring", m_araddr));
+          if (u_harness.m_araddr < dring_base || slot > ring_mask || u_harness.m_araddr[5:0] != 0)
+            mismatch($sformatf("descriptor read at %h outside the ring", u_harness.m_araddr));
           else if (!job_of_slot.exists(int'(slot)))
             mismatch($sformatf("descriptor read of slot %0d that holds no posted job", slot));
           else begin
-            if (checks_held) $asserton(0, dut);
+            if (checks_held) $asserton(0, u_harness.dut);
             checks_held = 1'b0;
             current_seq = job_of_slot[int'(slot)];
             passes_seen[current_seq] = 0;
@@ -641,14 +562,14 @@ module tb_gv_msm;
         end else if (current_seq >= 0) begin
           arrays_read[current_seq] = 1'b1;
           if (job_reads[current_seq] == 0)
-            mismatch($sformatf("job %0d reads an array at %h", current_seq, m_araddr));
+            mismatch($sformatf("job %0d reads an array at %h", current_seq, u_harness.m_araddr));
         end
       end
-      if (m_awvalid && m_awready) begin
+      if (u_harness.m_awvalid && u_harness.m_awready) begin
         reduce_close("record");
         in_reduce = 1'b0;
       end
-      if (dut.accum_done) begin
+      if (u_harness.dut.accum_done) begin
         accum_check();
         pass_read_seen = 1'b0;
         reduce_open = 1'b1;
@@ -673,11 +594,11 @@ module tb_gv_msm;
                                        output logic [FE-1:0] y);
     logic [72*BW-1:0] entry;
     logic [64*BW-1:0] data;
-    entry = dut.u_reduce.u_bucket_ram.mem[b];
+    entry = u_harness.dut.u_reduce.u_bucket_ram.mem[b];
     for (int k = 0; k < BW; k++) data[64*k+:64] = entry[72*k+:64];
     x = data[FE-1:0];
     y = data[2*FE-1:FE];
-    occupied = dut.u_reduce.occupied_q[b];
+    occupied = u_harness.dut.u_reduce.occupied_q[b];
   endfunction
 
   function automatic int bucket_compare(input int seq, input int pid, input bit show,
@@ -776,7 +697,7 @@ module tb_gv_msm;
     $display(
         "RATE pass=%0d window=%0d adds=%0d cycles=%0d rate=%0.4f first_pass=%0d mul_util=%0.3f reads_peak=%0d",
         pass_number, pass_window[pid], pass_adds[pid], cycles, rate, passes_seen[seq] == 0,
-        cycles == 0 ? 0.0 : real'(pass_mul_cycles) / real'(cycles), u_mem.window_peak);
+        cycles == 0 ? 0.0 : real'(pass_mul_cycles) / real'(cycles), u_harness.u_mem.window_peak);
     if (job_rate.exists(seq) && passes_seen[seq] > 0 && !pass_upset && rate < job_rate[seq])
       mismatch($sformatf(
                "job %0d window %0d: rate %0.4f below the target %0.4f",
@@ -809,7 +730,8 @@ module tb_gv_msm;
     int retries;
     bit result_bad = 1'b0;
 
-    for (int i = 0; i < RECORD_BEATS; i++) seen[i] = u_mem.read_beat(addr + i * BEAT_BYTES);
+    for (int i = 0; i < RECORD_BEATS; i++)
+      seen[i] = u_harness.u_mem.read_beat(addr + i * BEAT_BYTES);
     status  = int'(seen[0][3:0]);
     retries = int'(seen[0][8*REC_RETRIES+:32]);
     if (job_check[seq] == 0) return;
@@ -916,7 +838,8 @@ module tb_gv_msm;
                new_head
                ));
     if (flag == STATUS_WERR) begin
-      u_mem.remove_errors(cring_base + head * RECORD_BYTES, cring_base + (head + 1) * RECORD_BYTES);
+      u_harness.u_mem.remove_errors(cring_base + head * RECORD_BYTES,
+                                    cring_base + (head + 1) * RECORD_BYTES);
       job_werr[seq] = 1'b0;
     end
     reg_write(REG_STATUS, flag);
@@ -986,10 +909,10 @@ module tb_gv_msm;
       // POST WHILE THERE IS ROOM
       while (posted < phase_jobs.size() && ((tail + 1) & ring_mask) != head) begin
         int seq = phase_jobs[posted];
-        u_mem.write_beat(dring_base + tail * DESC_BYTES, job_d0[seq]);
-        u_mem.write_beat(dring_base + tail * DESC_BYTES + BEAT_BYTES, job_d1[seq]);
+        u_harness.u_mem.write_beat(dring_base + tail * DESC_BYTES, job_d0[seq]);
+        u_harness.u_mem.write_beat(dring_base + tail * DESC_BYTES + BEAT_BYTES, job_d1[seq]);
         for (int i = 0; i < RECORD_BEATS; i++)
-        u_mem.write_beat(cring_base + tail * RECORD_BYTES + i * BEAT_BYTES, '0);
+        u_harness.u_mem.write_beat(cring_base + tail * RECORD_BYTES + i * BEAT_BYTES, '0);
         job_of_slot[tail] = seq;
         tail = (tail + 1) & ring_mask;
         reg_write(REG_RING_TAIL, tail);
@@ -1257,15 +1180,15 @@ module tb_gv_msm;
         "watchdog": code = $fscanf(fd, "%d", watchdog);
         "mem": begin
           code = $fscanf(fd, "%d %d %d %d", d[0], d[1], d[2], d[3]);
-          u_mem.configure(d[0], d[1], d[2] != 0, d[3]);
+          u_harness.u_mem.configure(d[0], d[1], d[2] != 0, d[3]);
         end
         "memerr": begin
           code = $fscanf(fd, "%h %h %d", lo, hi, resp);
-          u_mem.add_error(lo, hi, resp[1:0]);
+          u_harness.u_mem.add_error(lo, hi, resp[1:0]);
         end
         "beat": begin
           code = $fscanf(fd, "%h %h", addr, beat);
-          u_mem.write_beat(addr, beat);
+          u_harness.u_mem.write_beat(addr, beat);
         end
         "phase": begin
           code = $fscanf(fd, "%d %h %h %d %d", phase_log2, dring_base, cring_base, phase_reset,
@@ -1378,7 +1301,7 @@ module tb_gv_msm;
           reg_read(REG_CNT_ECC_CORR, value);
           reg_read(REG_CNT_ECC_UNCORR, d[0]);
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
-          $display("NOTE reads in flight peaked at %0d", u_mem.outstanding_peak);
+          $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
           finish_test("");
           break;
         end

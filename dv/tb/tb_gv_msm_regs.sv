@@ -73,19 +73,9 @@ module tb_gv_msm_regs;
   logic [3:0] s_wstrb;
   logic [1:0] s_bresp, s_rresp;
 
-  logic m_awvalid, m_awready, m_wvalid, m_wready, m_wlast, m_bvalid, m_bready;
-  logic m_arvalid, m_arready, m_rvalid, m_rready, m_rlast;
-  logic [AXI_ID_BITS-1:0] m_awid, m_bid, m_arid, m_rid;
-  logic [AXI_ADDR_BITS-1:0] m_awaddr, m_araddr;
-  logic [AXI_LEN_BITS-1:0] m_awlen, m_arlen;
-  logic [2:0] m_awsize, m_arsize, m_awprot, m_arprot;
-  logic [1:0] m_awburst, m_arburst, m_bresp, m_rresp;
-  logic [3:0] m_awcache, m_arcache;
-  logic [AXI_DATA_BITS-1:0] m_wdata, m_rdata;
-  logic [AXI_STRB_BITS-1:0] m_wstrb;
   logic irq;
 
-  gv_msm #(
+  tb_gv_harness #(
       .FIELD_BITS (FE),
       .SCALAR_BITS(SB),
       .WINDOW_BITS(C),
@@ -97,13 +87,12 @@ module tb_gv_msm_regs;
       .B_MONT     (`GV_CC(B_MONT) [FE-1:0]),
       .B3_MONT    (`GV_CC(B3_MONT) [FE-1:0]),
       .R_ORDER    (R)
-  ) dut (
+  ) u_harness (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .s_axil_awvalid_i(s_awvalid),
       .s_axil_awready_o(s_awready),
       .s_axil_awaddr_i (s_awaddr),
-      .s_axil_awprot_i (3'b000),
       .s_axil_wvalid_i (s_wvalid),
       .s_axil_wready_o (s_wready),
       .s_axil_wdata_i  (s_wdata),
@@ -114,83 +103,11 @@ module tb_gv_msm_regs;
       .s_axil_arvalid_i(s_arvalid),
       .s_axil_arready_o(s_arready),
       .s_axil_araddr_i (s_araddr),
-      .s_axil_arprot_i (3'b000),
       .s_axil_rvalid_o (s_rvalid),
       .s_axil_rready_i (s_rready),
       .s_axil_rdata_o  (s_rdata),
       .s_axil_rresp_o  (s_rresp),
-      .m_axi_awvalid_o (m_awvalid),
-      .m_axi_awready_i (m_awready),
-      .m_axi_awid_o    (m_awid),
-      .m_axi_awaddr_o  (m_awaddr),
-      .m_axi_awlen_o   (m_awlen),
-      .m_axi_awsize_o  (m_awsize),
-      .m_axi_awburst_o (m_awburst),
-      .m_axi_awcache_o (m_awcache),
-      .m_axi_awprot_o  (m_awprot),
-      .m_axi_wvalid_o  (m_wvalid),
-      .m_axi_wready_i  (m_wready),
-      .m_axi_wdata_o   (m_wdata),
-      .m_axi_wstrb_o   (m_wstrb),
-      .m_axi_wlast_o   (m_wlast),
-      .m_axi_bvalid_i  (m_bvalid),
-      .m_axi_bready_o  (m_bready),
-      .m_axi_bid_i     (m_bid),
-      .m_axi_bresp_i   (m_bresp),
-      .m_axi_arvalid_o (m_arvalid),
-      .m_axi_arready_i (m_arready),
-      .m_axi_arid_o    (m_arid),
-      .m_axi_araddr_o  (m_araddr),
-      .m_axi_arlen_o   (m_arlen),
-      .m_axi_arsize_o  (m_arsize),
-      .m_axi_arburst_o (m_arburst),
-      .m_axi_arcache_o (m_arcache),
-      .m_axi_arprot_o  (m_arprot),
-      .m_axi_rvalid_i  (m_rvalid),
-      .m_axi_rready_o  (m_rready),
-      .m_axi_rid_i     (m_rid),
-      .m_axi_rdata_i   (m_rdata),
-      .m_axi_rresp_i   (m_rresp),
-      .m_axi_rlast_i   (m_rlast),
       .irq_o           (irq)
-  );
-
-  tb_axi_mem u_mem (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .awvalid_i(m_awvalid),
-      .awready_o(m_awready),
-      .awid_i   (m_awid),
-      .awaddr_i (m_awaddr),
-      .awlen_i  (m_awlen),
-      .awsize_i (m_awsize),
-      .awburst_i(m_awburst),
-      .awcache_i(m_awcache),
-      .awprot_i (m_awprot),
-      .wvalid_i (m_wvalid),
-      .wready_o (m_wready),
-      .wdata_i  (m_wdata),
-      .wstrb_i  (m_wstrb),
-      .wlast_i  (m_wlast),
-      .bvalid_o (m_bvalid),
-      .bready_i (m_bready),
-      .bid_o    (m_bid),
-      .bresp_o  (m_bresp),
-      .arvalid_i(m_arvalid),
-      .arready_o(m_arready),
-      .arid_i   (m_arid),
-      .araddr_i (m_araddr),
-      .arlen_i  (m_arlen),
-      .arsize_i (m_arsize),
-      .arburst_i(m_arburst),
-      .arcache_i(m_arcache),
-      .arprot_i (m_arprot),
-      .rvalid_o (m_rvalid),
-      .rready_i (m_rready),
-      .rid_o    (m_rid),
-      .rdata_o  (m_rdata),
-      .rresp_o  (m_rresp),
-      .rlast_o  (m_rlast)
   );
 
   // RESULTS
@@ -217,8 +134,9 @@ module tb_gv_msm_regs;
       errors++;
       $error("%s", reason);
     end
-    if (u_mem.protocol_errors != 0 && first_failure == "") first_failure = "memory protocol error";
-    if (errors == 0 && u_mem.protocol_errors == 0) $display("TEST PASSED");
+    if (u_harness.u_mem.protocol_errors != 0 && first_failure == "")
+      first_failure = "memory protocol error";
+    if (errors == 0 && u_harness.u_mem.protocol_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s", first_failure);
     $finish;
   endtask
@@ -281,29 +199,30 @@ module tb_gv_msm_regs;
     reset_edges   <= rst_n ? 0 : reset_edges + 1;
     release_edges <= !rst_n ? 0 : (release_edges < 8 ? release_edges + 1 : release_edges);
     if (((!rst_n && reset_edges >= 2) || (rst_n && release_edges < 2)) &&
-        (s_awready || s_wready || s_arready || m_rready || m_bready || m_arvalid || m_awvalid ||
-         m_wvalid || s_bvalid || s_rvalid))
+        (s_awready || s_wready || s_arready || s_bvalid || s_rvalid ||
+         u_harness.m_rready || u_harness.m_bready || u_harness.m_arvalid ||
+         u_harness.m_awvalid || u_harness.m_wvalid))
       mismatch($sformatf(
                "port open %s reset: ready %b%b%b%b%b valid %b%b%b%b%b",
                rst_n ? "just after" : "during",
                s_awready,
                s_wready,
                s_arready,
-               m_rready,
-               m_bready,
-               m_arvalid,
-               m_awvalid,
-               m_wvalid,
+               u_harness.m_rready,
+               u_harness.m_bready,
+               u_harness.m_arvalid,
+               u_harness.m_awvalid,
+               u_harness.m_wvalid,
                s_bvalid,
                s_rvalid
                ));
   end
 
   task automatic apply_reset(input int cycles);
-    $assertoff(0, dut);
+    $assertoff(0, u_harness.dut);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
-    $asserton(0, dut);
+    $asserton(0, u_harness.dut);
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -748,8 +667,8 @@ module tb_gv_msm_regs;
       if (i == 0) first_k = k;
       image = encode_point(pt);
       for (int b = 0; b < PB; b++)
-      u_mem.write_beat(point_base + (i * PB + b) * BEAT_BYTES, image[256*b+:256]);
-      u_mem.write_beat(scalar_base + i * BEAT_BYTES, k);
+      u_harness.u_mem.write_beat(point_base + (i * PB + b) * BEAT_BYTES, image[256*b+:256]);
+      u_harness.u_mem.write_beat(scalar_base + i * BEAT_BYTES, k);
       for (int w = first; w <= last; w++) begin
         int d = digit(k, w);
         if (d != 0 && !pt.infinity) job.adds++;
@@ -783,13 +702,13 @@ module tb_gv_msm_regs;
   endtask
 
   function automatic void post_desc(input int slot, input job_t job);
-    u_mem.write_beat(DRING_BASE + slot * DESC_BYTES, job.desc0);
-    u_mem.write_beat(DRING_BASE + slot * DESC_BYTES + BEAT_BYTES, '0);
+    u_harness.u_mem.write_beat(DRING_BASE + slot * DESC_BYTES, job.desc0);
+    u_harness.u_mem.write_beat(DRING_BASE + slot * DESC_BYTES + BEAT_BYTES, '0);
   endfunction
 
   function automatic void clear_record(input longint unsigned base, input int slot);
     for (int i = 0; i < RECORD_BEATS; i++)
-    u_mem.write_beat(base + slot * RECORD_BYTES + i * BEAT_BYTES, {AXI_DATA_BITS{1'b1}});
+    u_harness.u_mem.write_beat(base + slot * RECORD_BYTES + i * BEAT_BYTES, {AXI_DATA_BITS{1'b1}});
   endfunction
 
   task automatic check_record(input string what, input longint unsigned base, input int slot,
@@ -797,7 +716,7 @@ module tb_gv_msm_regs;
                               input int retries, input bit check_result);
     logic [RECORD_BEATS*256-1:0] seen = '0, want = '0, mask = '1;
     for (int i = 0; i < RECORD_BEATS; i++)
-      seen[256*i+:256] = u_mem.read_beat(base + slot * RECORD_BYTES + i * BEAT_BYTES);
+      seen[256*i+:256] = u_harness.u_mem.read_beat(base + slot * RECORD_BYTES + i * BEAT_BYTES);
     want[3:0] = 4'(status);
     want[7:4] = 4'(reason);
     want[127:64] = job.tag;
@@ -1154,8 +1073,8 @@ module tb_gv_msm_regs;
     reg_write(at["IRQ_STATUS"], IRQ_ALL);
 
     // WERR
-    u_mem.add_error(CRING_BASE + slot * RECORD_BYTES, CRING_BASE + (slot + 1) * RECORD_BYTES,
-                    2'b10);
+    u_harness.u_mem.add_error(CRING_BASE + slot * RECORD_BYTES,
+                              CRING_BASE + (slot + 1) * RECORD_BYTES, 2'b10);
     make_empty_job(seq++, 16'h0, werr_job);
     post_desc(slot, werr_job);
     tail = slot + 1;
@@ -1185,7 +1104,7 @@ module tb_gv_msm_regs;
     repeat (400) @(posedge clk);
     reg_read(at["RING_HEAD"], value);
     expect_eq("RING_HEAD of a halted ring", value, slot);
-    u_mem.error_count = 0;
+    u_harness.u_mem.error_count = 0;
     clear_record(CRING_BASE, slot);
     reg_write(at["STATUS"], STATUS_WERR);
     wait_head(tail, "ring resumed after WERR");
@@ -1315,19 +1234,19 @@ module tb_gv_msm_regs;
 
   always @(posedge clk) begin
     if (!rst_n) pass_starts <= 0;
-    else if (dut.pass_start) pass_starts <= pass_starts + 1;
+    else if (u_harness.dut.pass_start) pass_starts <= pass_starts + 1;
   end
 
   // Flips bits of the first occupied bucket once its accumulation has ended and before the
   // reduction reads it.
   always @(posedge clk) begin
-    if (rst_n && flip_armed && dut.accum_done) begin
+    if (rst_n && flip_armed && u_harness.dut.accum_done) begin
       for (int b = 0; b < NB; b++) begin
-        if (dut.u_reduce.occupied_q[b]) begin
-          flip_entry = dut.u_reduce.u_bucket_ram.mem[b];
+        if (u_harness.dut.u_reduce.occupied_q[b]) begin
+          flip_entry = u_harness.dut.u_reduce.u_bucket_ram.mem[b];
           flip_entry[5] = ~flip_entry[5];
           if (flip_bits > 1) flip_entry[9] = ~flip_entry[9];
-          dut.u_reduce.u_bucket_ram.mem[b] = flip_entry;
+          u_harness.dut.u_reduce.u_bucket_ram.mem[b] = flip_entry;
           $display("NOTE %0d bits flipped in bucket %0d at cycle %0d", flip_bits, b, cycle);
           flip_armed = 1'b0;
           break;
@@ -1389,17 +1308,17 @@ module tb_gv_msm_regs;
     // ON-CURVE RECHECK OF ONE BAD PRODUCT
     // A forced product breaks the invariants that the design's own assertions check, so they are
     // off while a job with a forced product runs.
-    $assertoff(0, dut);
+    $assertoff(0, u_harness.dut);
     make_job(slot, 16, NW - 1, 1, job);
     post_desc(slot, job);
     clear_record(CRING_BASE, slot);
     reg_write(at["RING_TAIL"], slot + 1);
     fork
       begin
-        do @(negedge clk); while (!dut.mul_res_valid[FC_INGEST]);
-        force dut.mul_res_data = dut.u_fmul.res_data_o ^ fe_t'(1);
+        do @(negedge clk); while (!u_harness.dut.mul_res_valid[FC_INGEST]);
+        force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o ^ fe_t'(1);
         @(negedge clk);
-        release dut.mul_res_data;
+        release u_harness.dut.mul_res_data;
       end
     join_none
     wait_head(slot + 1, "job with one bad on-curve product");
@@ -1408,10 +1327,10 @@ module tb_gv_msm_regs;
     expect_counter("CNT_RECHECK", 1, 1);
     slot++;
     reg_write(at["IRQ_STATUS"], IRQ_ALL);
-    $asserton(0, dut);
+    $asserton(0, u_harness.dut);
 
     // STUCK PRODUCT BIT FROM THE SECOND PASS
-    $assertoff(0, dut);
+    $assertoff(0, u_harness.dut);
     make_job(slot, 16, NW - 2, 2, job);
     post_desc(slot, job);
     clear_record(CRING_BASE, slot);
@@ -1420,12 +1339,12 @@ module tb_gv_msm_regs;
     fork
       begin
         wait (pass_starts == first_start + 2);
-        force dut.mul_res_data = dut.u_fmul.res_data_o | fe_t'(1);
+        force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o | fe_t'(1);
       end
     join_none
     wait_head(slot + 1, "job with a stuck product bit");
-    release dut.mul_res_data;
-    $asserton(0, dut);
+    release u_harness.dut.mul_res_data;
+    $asserton(0, u_harness.dut);
     check_record("job with a stuck product bit", CRING_BASE, slot, job, ST_PERM_FAULT, RSN_NONE, 1,
                  1'b0);
     slot++;
@@ -1467,11 +1386,11 @@ module tb_gv_msm_regs;
     clear_record(CRING_BASE, slot);
     reg_write(at["IRQ_STATUS"], IRQ_ALL);
     reg_write(at["RING_TAIL"], slot + 1);
-    $assertoff(0, dut);
-    force dut.mul_res_data = dut.u_fmul.res_data_o | fe_t'(1);
+    $assertoff(0, u_harness.dut);
+    force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o | fe_t'(1);
     wait_head(slot + 1, "job with a stuck product bit from the start");
-    release dut.mul_res_data;
-    $asserton(0, dut);
+    release u_harness.dut.mul_res_data;
+    $asserton(0, u_harness.dut);
     check_record("job with a stuck product bit from the start", CRING_BASE, slot, job, ST_BAD_INPUT,
                  RSN_OFF_CURVE, 0, 1'b0);
     expect_counter("CNT_RECHECK", 2, 32'hFFFF_FFFF);
@@ -1533,10 +1452,10 @@ module tb_gv_msm_regs;
     s_wdata   <= 32'h0000_1234;
     s_wstrb   <= 4'hF;
     s_wvalid  <= 1'b1;
-    $assertoff(0, dut);
+    $assertoff(0, u_harness.dut);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
-    $asserton(0, dut);
+    $asserton(0, u_harness.dut);
     repeat (16) @(posedge clk);
     rst_n <= 1'b1;
     fork
