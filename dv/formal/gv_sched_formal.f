@@ -6,6 +6,8 @@
 ../../rtl/lib/gv_ram_1r1w.sv
 ../../rtl/sched/gv_sched_queue.sv
 ../../rtl/sched/gv_sched_busy.sv
+../../rtl/sched/gv_sched_store.sv
+../../rtl/sched/gv_sched_context.sv
 ../../rtl/sched/gv_sched_table.sv
 ../../rtl/sched/gv_sched_classify.sv
 ../../rtl/sched/gv_sched_batch.sv

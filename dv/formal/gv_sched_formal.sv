@@ -10,6 +10,12 @@ module gv_sched_formal
     parameter int GROUP_BITS = 3,
     // Buckets 0 and 1 only, and the four ready inputs held high
     parameter bit NARROW = 1'b0,
+    // Every owed response, landing, retirement and batch release within
+    // ENV_WAIT cycles, and the inverter idle at least once in ENV_WAIT + 1
+    parameter bit FAIR = 1'b0,
+    parameter int ENV_WAIT = 2,
+    parameter int LOOKUP_BOUND = 16,
+    parameter int FULL_BOUND = 48,
     localparam int FE = FIELD_BITS,
     localparam int BUCKET_ADDR_BITS = WINDOW_BITS - 1,
     localparam int SLOT_IDX_BITS = $clog2(BATCH_MAX)
@@ -118,9 +124,15 @@ module gv_sched_formal
   logic pair_valid, pair_ready;
   pair_meta_t pair_meta;
   logic [FE-1:0] pair_x, pair_y;
-  logic batch_free_valid;
+  logic batch_free_valid, inv_idle;
   logic [BATCH_ID_BITS-1:0] batch_free_id;
   logic accum_done, win_fail, sched_idle;
+  logic force_rsp, force_landed, force_retire, force_free, force_inv;
+  logic can_retire, can_free, retire_any, free_any, landing_any;
+  logic [BUCKET_ADDR_BITS-1:0] landed_pick, first_landing;
+  logic [BATCH_ID_BITS-1:0] retire_batch, free_pick, first_retire_batch, first_free_batch;
+  logic [SLOT_IDX_BITS-1:0] retire_slot, first_retire_slot;
+  logic [2:0] rsp_wait_q, landed_wait_q, retire_wait_q, free_wait_q, inv_wait_q;
 
   gv_sched #(
       .FIELD_BITS (FIELD_BITS),
@@ -158,7 +170,7 @@ module gv_sched_formal
       .den_ready_i       (den_ready),
       .den_meta_o        (den_meta),
       .den_value_o       (den_value),
-      .inv_idle_i        (inv_idle_i),
+      .inv_idle_i        (inv_idle),
       .op_valid_o        (op_valid),
       .op_ready_i        (op_ready),
       .op_meta_o         (op_meta),
@@ -182,6 +194,7 @@ module gv_sched_formal
   assign bwr_ready = bwr_ready_i || NARROW;
   assign den_ready = den_ready_i || NARROW;
   assign op_ready = op_ready_i || NARROW;
+  assign inv_idle = inv_idle_i || force_inv;
 
   // PASS AND FRESH POINTS
   // One pass starts in the first cycle out of reset. A point is offered
@@ -236,17 +249,17 @@ module gv_sched_formal
   assign brd_bucket = brd_bucket_wide[BUCKET_ADDR_BITS-1:0];
   assign bwr_bucket = bwr_bucket_wide[BUCKET_ADDR_BITS-1:0];
   assign read_fire = brd_valid && brd_ready;
-  assign rsp_fire = rsp_go_i && (read_count_q != '0);
+  assign rsp_fire = (rsp_go_i || force_rsp) && (read_count_q != '0);
   assign rsp_bucket = read_queue_q[read_head_q];
   assign bwr_fire = bwr_valid && bwr_ready;
-  assign landed_fire = landed_go_i && landing_q[landed_pick_i];
+  assign landed_fire = (landed_go_i && landing_q[landed_pick_i]) || force_landed;
 
   assign brd_rsp_valid = rsp_fire;
   assign brd_rsp_status = '{occupied: occupied_q[rsp_bucket], uncorrectable: 1'b0};
   assign brd_rsp_x = occupied_q[rsp_bucket] ? point_x(content_q[rsp_bucket]) : '0;
   assign brd_rsp_y = occupied_q[rsp_bucket] ? point_y(content_q[rsp_bucket]) : '0;
   assign landed_valid = landed_fire;
-  assign landed_bucket_wide = BUCKET_BITS'(landed_pick_i);
+  assign landed_bucket_wide = BUCKET_BITS'(landed_pick);
 
   // BATCHES AND PAIR RESULTS
   // Slots are kept by batch and slot number. A slot retires only once its
@@ -294,11 +307,11 @@ module gv_sched_formal
   logic retire_ok, retire_fire, retire_pair;
   logic [BUCKET_ADDR_BITS-1:0] retire_bucket;
 
-  assign retire_ok = retire_go_i && (retire_batch_i < BATCH_ID_BITS'(CONTEXTS)) &&
-      closed_q[retire_batch_i] && slot_valid_q[retire_batch_i][retire_slot_i];
-  assign retire_pair = slot_pair_q[retire_batch_i][retire_slot_i];
+  assign retire_ok = (retire_go_i || force_retire) && (retire_batch < BATCH_ID_BITS'(CONTEXTS)) &&
+      closed_q[retire_batch] && slot_valid_q[retire_batch][retire_slot];
+  assign retire_pair = slot_pair_q[retire_batch][retire_slot];
   assign retire_fire = retire_ok && (!retire_pair || !pair_pend_q);
-  assign retire_bucket = slot_bucket_q[retire_batch_i][retire_slot_i];
+  assign retire_bucket = slot_bucket_q[retire_batch][retire_slot];
 
   assign pair_valid = pair_pend_q;
   always_comb begin
@@ -310,10 +323,10 @@ module gv_sched_formal
   assign pair_y = point_y(pair_sum_q);
   assign pair_fire = pair_pend_q && pair_ready;
 
-  assign free_fire = free_go_i && (free_pick_i < BATCH_ID_BITS'(CONTEXTS)) &&
-      closed_q[free_pick_i] && (retired_q[free_pick_i] == close_count_q[free_pick_i]);
+  assign free_fire = (free_go_i || force_free) && (free_pick < BATCH_ID_BITS'(CONTEXTS)) &&
+      closed_q[free_pick] && (retired_q[free_pick] == close_count_q[free_pick]);
   assign batch_free_valid = free_fire;
-  assign batch_free_id = free_pick_i;
+  assign batch_free_id = free_pick;
 
   // A pair that cancels leaves the scheduler without crossing a port.
   logic pair_cancel;
@@ -349,10 +362,10 @@ module gv_sched_formal
       if (pt_fire) expect_q[pt_bucket_q] <= expect_q[pt_bucket_q] + pt_k_q;
 
       if (landed_fire) begin
-        owned_q[landed_pick_i] <= 1'b0;
-        answered_q[landed_pick_i] <= 1'b0;
-        write_q[landed_pick_i] <= 1'b0;
-        landing_q[landed_pick_i] <= 1'b0;
+        owned_q[landed_pick] <= 1'b0;
+        answered_q[landed_pick] <= 1'b0;
+        write_q[landed_pick] <= 1'b0;
+        landing_q[landed_pick] <= 1'b0;
       end
       if (bwr_fire) begin
         write_q[bwr_bucket] <= 1'b1;
@@ -364,7 +377,7 @@ module gv_sched_formal
       if (retire_fire && !retire_pair) begin
         landing_q[retire_bucket]  <= 1'b1;
         occupied_q[retire_bucket] <= 1'b1;
-        content_q[retire_bucket]  <= slot_sum_q[retire_batch_i][retire_slot_i];
+        content_q[retire_bucket]  <= slot_sum_q[retire_batch][retire_slot];
       end
     end
   end
@@ -412,29 +425,90 @@ module gv_sched_formal
       end
 
       // retirement
-      if (retire_fire) slot_valid_q[retire_batch_i][retire_slot_i] <= 1'b0;
+      if (retire_fire) slot_valid_q[retire_batch][retire_slot] <= 1'b0;
       if (retire_fire && retire_pair) begin
         pair_pend_q <= 1'b1;
-        pair_batch_q <= retire_batch_i;
+        pair_batch_q <= retire_batch;
         pair_bucket_q <= retire_bucket;
-        pair_entry_q <= slot_entry_q[retire_batch_i][retire_slot_i];
-        pair_sum_q <= slot_sum_q[retire_batch_i][retire_slot_i];
+        pair_entry_q <= slot_entry_q[retire_batch][retire_slot];
+        pair_sum_q <= slot_sum_q[retire_batch][retire_slot];
       end else if (pair_fire) begin
         pair_pend_q <= 1'b0;
       end
       for (int c = 0; c < CONTEXTS; c++) begin
         retired_q[c] <= retired_q[c] +
-            SLOT_COUNT_BITS'(retire_fire && !retire_pair && (retire_batch_i == BATCH_ID_BITS'(c))) +
+            SLOT_COUNT_BITS'(retire_fire && !retire_pair && (retire_batch == BATCH_ID_BITS'(c))) +
             SLOT_COUNT_BITS'(pair_fire && (pair_batch_q == BATCH_ID_BITS'(c)));
       end
 
       if (free_fire) begin
-        closed_q[free_pick_i] <= 1'b0;
-        placed_q[free_pick_i] <= '0;
-        retired_q[free_pick_i] <= '0;
-        den_seen_q[free_pick_i] <= '0;
-        batch_bucket_q[free_pick_i] <= '0;
+        closed_q[free_pick] <= 1'b0;
+        placed_q[free_pick] <= '0;
+        retired_q[free_pick] <= '0;
+        den_seen_q[free_pick] <= '0;
+        batch_bucket_q[free_pick] <= '0;
       end
+    end
+  end
+
+  // FAIR ENVIRONMENT
+  // Under FAIR an action that has been possible for ENV_WAIT cycles is
+  // taken, on the lowest bucket, batch or slot that allows it.
+
+  always_comb begin
+    landing_any   = 1'b0;
+    first_landing = '0;
+    for (int b = BUCKETS - 1; b >= 0; b--) begin
+      if (landing_q[b]) begin
+        landing_any   = 1'b1;
+        first_landing = BUCKET_ADDR_BITS'(b);
+      end
+    end
+    retire_any = 1'b0;
+    first_retire_batch = '0;
+    first_retire_slot = '0;
+    free_any = 1'b0;
+    first_free_batch = '0;
+    for (int c = BATCH_CTX - 1; c >= 0; c--) begin
+      for (int k = BATCH_MAX - 1; k >= 0; k--) begin
+        if (closed_q[c] && slot_valid_q[c][k] && (!slot_pair_q[c][k] || !pair_pend_q)) begin
+          retire_any = 1'b1;
+          first_retire_batch = BATCH_ID_BITS'(c);
+          first_retire_slot = SLOT_IDX_BITS'(k);
+        end
+      end
+      if (closed_q[c] && (retired_q[c] == close_count_q[c])) begin
+        free_any = 1'b1;
+        first_free_batch = BATCH_ID_BITS'(c);
+      end
+    end
+  end
+
+  assign can_retire = retire_any;
+  assign can_free = free_any;
+  assign force_rsp = FAIR && (rsp_wait_q >= 3'(ENV_WAIT));
+  assign force_landed = FAIR && landing_any && (landed_wait_q >= 3'(ENV_WAIT));
+  assign force_retire = FAIR && can_retire && (retire_wait_q >= 3'(ENV_WAIT));
+  assign force_free = FAIR && can_free && (free_wait_q >= 3'(ENV_WAIT));
+  assign force_inv = FAIR && (inv_wait_q >= 3'(ENV_WAIT));
+  assign landed_pick = force_landed ? first_landing : landed_pick_i;
+  assign retire_batch = force_retire ? first_retire_batch : retire_batch_i;
+  assign retire_slot = force_retire ? first_retire_slot : retire_slot_i;
+  assign free_pick = force_free ? first_free_batch : free_pick_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_wait_q <= '0;
+      landed_wait_q <= '0;
+      retire_wait_q <= '0;
+      free_wait_q <= '0;
+      inv_wait_q <= '0;
+    end else begin
+      rsp_wait_q <= ((read_count_q != '0) && !rsp_fire) ? rsp_wait_q + 1'b1 : '0;
+      landed_wait_q <= (landing_any && !landed_fire) ? landed_wait_q + 1'b1 : '0;
+      retire_wait_q <= (can_retire && !retire_fire) ? retire_wait_q + 1'b1 : '0;
+      free_wait_q <= (can_free && !free_fire) ? free_wait_q + 1'b1 : '0;
+      inv_wait_q <= !inv_idle ? inv_wait_q + 1'b1 : '0;
     end
   end
 
@@ -528,8 +602,72 @@ module gv_sched_formal
   assign env_quiet = (read_count_q == '0) && (owned_q == '0) && (landing_q == '0) &&
       (closed_q == '0) && !pair_pend_q && (in_flight_q == '0) && input_done_q && sched_idle;
 
+  // PROGRESS
+  // A release is issued in the cycle it arrives, every lookup at the table
+  // stage has exactly one outcome, and fresh points leave a context for
+  // stored points. Under FAIR, no lookup stays out of the entry wait for
+  // LOOKUP_BOUND cycles, and the store is never full for FULL_BOUND cycles
+  // without an entry coming back.
+  localparam int TABLE_CONTEXTS = 8;
+
+  logic release_at_once, one_outcome, fresh_within_reserve, lookup_in_bound, full_in_bound;
+  logic [3:0] fresh_contexts;
+  logic [5:0] lookup_age_q[TABLE_CONTEXTS];
+  logic [5:0] full_age_q;
+  logic [TABLE_CONTEXTS-1:0] ctx_valid, ctx_fresh, ctx_waiting;
+  logic table_landed, table_issue_landed, table_lookup, store_full, entry_freed, full_stuck;
+  logic [2:0] outcomes;
+
+  assign ctx_valid = u_sched.u_table.ctx_valid;
+  assign ctx_fresh = u_sched.u_table.u_contexts.fresh_q;
+  assign ctx_waiting = u_sched.u_table.wait_entry_mask;
+  assign table_landed = landed_valid && !table_clear;
+  assign table_issue_landed = u_sched.u_table.issue_landed;
+  assign table_lookup = u_sched.u_table.third_lookup;
+  assign store_full = u_sched.u_table.store_full_o;
+  assign entry_freed = u_sched.u_table.free_push;
+  assign full_stuck = store_full && !entry_freed;
+  assign outcomes = 3'(u_sched.u_table.do_take) + 3'(u_sched.u_table.do_park) +
+      3'(u_sched.u_table.do_pair) + 3'(u_sched.u_table.do_wait_entry);
+
+  always_comb begin
+    fresh_contexts  = '0;
+    lookup_in_bound = 1'b1;
+    for (int i = 0; i < TABLE_CONTEXTS; i++) begin
+      fresh_contexts = fresh_contexts + 4'(ctx_valid[i] && ctx_fresh[i]);
+      if (lookup_age_q[i] >= 6'(LOOKUP_BOUND)) lookup_in_bound = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < TABLE_CONTEXTS; i++) lookup_age_q[i] <= '0;
+      full_age_q <= '0;
+    end else begin
+      for (int i = 0; i < TABLE_CONTEXTS; i++) begin
+        if (ctx_valid[i] && !ctx_waiting[i] && (lookup_age_q[i] != '1))
+          lookup_age_q[i] <= lookup_age_q[i] + 1'b1;
+        else if (!ctx_valid[i] || ctx_waiting[i]) lookup_age_q[i] <= '0;
+      end
+      if (full_stuck && (full_age_q != '1)) full_age_q <= full_age_q + 1'b1;
+      else if (!full_stuck) full_age_q <= '0;
+    end
+  end
+
+  assign release_at_once = !table_landed || table_issue_landed;
+  assign one_outcome = !table_lookup || (outcomes == 3'd1);
+  assign fresh_within_reserve = (fresh_contexts < 4'(TABLE_CONTEXTS));
+  assign full_in_bound = (full_age_q < 6'(FULL_BOUND));
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      // progress
+      progress_release_at_once : assert (release_at_once);
+      progress_one_outcome : assert (one_outcome);
+      progress_fresh_reserve : assert (fresh_within_reserve);
+      progress_lookup_bound : assert (!FAIR || lookup_in_bound);
+      progress_full_bound : assert (!FAIR || full_in_bound);
+
       // conservation
       conserve_sum : assert (!accum_done || sums_match);
       conserve_done : assert (!accum_done || env_quiet);
@@ -631,6 +769,18 @@ module gv_sched_formal
   property sva_write_after_read;
     @(posedge clk_i) disable iff (!rst_ni) bwr_fire |-> write_owed;
   endproperty
+  property sva_progress_release;
+    @(posedge clk_i) disable iff (!rst_ni) table_landed |-> table_issue_landed;
+  endproperty
+  property sva_progress_outcome;
+    @(posedge clk_i) disable iff (!rst_ni) table_lookup |-> (outcomes == 3'd1);
+  endproperty
+  property sva_progress_reserve;
+    @(posedge clk_i) disable iff (!rst_ni) fresh_contexts < 4'(TABLE_CONTEXTS);
+  endproperty
+  property sva_progress_full;
+    @(posedge clk_i) disable iff (!rst_ni || !FAIR) not (full_stuck [* FULL_BOUND]);
+  endproperty
   property sva_park_within_busy;
     @(posedge clk_i) disable iff (!rst_ni) parked_busy && owned_busy;
   endproperty
@@ -659,6 +809,19 @@ module gv_sched_formal
   assert property (sva_write_after_read);
   a_park_within_busy :
   assert property (sva_park_within_busy);
+  a_progress_release :
+  assert property (sva_progress_release);
+  a_progress_outcome :
+  assert property (sva_progress_outcome);
+  a_progress_reserve :
+  assert property (sva_progress_reserve);
+  for (genvar i = 0; i < TABLE_CONTEXTS; i++) begin : g_lookup_twin
+    a_progress_lookup :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !FAIR)
+        not ((ctx_valid[i] && !ctx_waiting[i]) [* LOOKUP_BOUND]));
+  end
+  a_progress_full :
+  assert property (sva_progress_full);
 `endif
 
 endmodule

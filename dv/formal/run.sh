@@ -1,18 +1,21 @@
 #!/usr/bin/env bash
-# Runs the scheduler's bounded proof, its covers and the simulation twins; fails unless all pass.
+# Runs the formal proofs and covers side by side, then the simulation twins; fails unless all pass.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="$root/build/formal"
-tasks=(bmc bmc_narrow cover)
+# Each job is a .sby file and one of its tasks.
+jobs=(gv_sched.sby:bmc_narrow gv_sched.sby:bmc_fair gv_sched.sby:cover gv_sched.sby:bmc)
 seeds=(1 2 3 4)
+twins=1
 
 while [ $# -gt 0 ]; do
   case "$1" in
     --build) build="$2"; shift ;;
-    --prove) tasks+=(prove) ;;
-    --twins-only) tasks=() ;;
-    *) echo "usage: $0 [--build DIR] [--prove] [--twins-only]" >&2; exit 2 ;;
+    --prove) jobs+=(gv_sched.sby:prove) ;;
+    --twins-only) jobs=() ;;
+    --proofs-only) twins=0 ;;
+    *) echo "usage: $0 [--build DIR] [--prove] [--twins-only] [--proofs-only]" >&2; exit 2 ;;
   esac
   shift
 done
@@ -21,31 +24,52 @@ build="$(cd "$build" && pwd)"
 failures=0
 
 # PROOFS
+# FORMAL_JOBS proofs run side by side, two unless set.
 cd "$root/dv/formal"
-for task in "${tasks[@]+"${tasks[@]}"}"; do
-  start=$(date +%s)
-  sby -f --prefix "$build/gv_sched" gv_sched.sby "$task" >"$build/$task.log" 2>&1
-  rc=$?
-  result=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build/$task.log" | tail -1)
-  elapsed=$(( $(date +%s) - start ))
-  if [ "$rc" -eq 0 ] && [ "$result" = PASS ]; then
-    echo "formal $task: PASS (${elapsed} s)"
-  else
-    echo "formal $task: ${result:-ERROR} (rc $rc, ${elapsed} s), see $build/$task.log"
-    failures=$((failures + 1))
+max_jobs="${FORMAL_JOBS:-2}"
+running=0
+for job in "${jobs[@]+"${jobs[@]}"}"; do
+  if [ "$running" -ge "$max_jobs" ]; then
+    wait -n || failures=$((failures + 1))
+    running=$((running - 1))
   fi
+  file="${job%%:*}"
+  task="${job##*:}"
+  name="${file%.sby}_$task"
+  (
+    start=$(date +%s)
+    sby -f --prefix "$build/${file%.sby}" "$file" "$task" >"$build/$name.log" 2>&1
+    rc=$?
+    result=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build/$name.log" | tail -1)
+    elapsed=$(( $(date +%s) - start ))
+    if [ "$rc" -eq 0 ] && [ "$result" = PASS ]; then
+      echo "formal $name: PASS (${elapsed} s)"
+    else
+      echo "formal $name: ${result:-ERROR} (rc $rc, ${elapsed} s), see $build/$name.log"
+      exit 1
+    fi
+  ) &
+  running=$((running + 1))
+done
+while [ "$running" -gt 0 ]; do
+  wait -n || failures=$((failures + 1))
+  running=$((running - 1))
 done
 
 # SIMULATION TWINS
-# Seeds 3 and 4 send most points to one bucket, so the store fills up.
+# Seeds 3 and 4 send most points to one bucket, so the store fills up, and
+# seeds 2 and 4 run the fair environment of the progress bounds.
 cd "$root"
-for seed in "${seeds[@]}"; do
+[ "$twins" -eq 1 ] || seeds=()
+for seed in "${seeds[@]+"${seeds[@]}"}"; do
   same=50
   [ "$seed" -gt 2 ] && same=90
+  fair=()
+  [ $((seed % 2)) -eq 0 ] && fair=(--define GV_FORMAL_FAIR)
   log="$build/sim_$seed.log"
   tools/sim.sh --build "$build/sim_$seed" --top tb_gv_sched_formal --seed "$seed" \
     -f dv/formal/gv_sched_formal.f --rand-init gv_sched --plusarg +points=600 \
-    --plusarg "+same_bucket=$same" >"$log" 2>&1
+    --plusarg "+same_bucket=$same" "${fair[@]}" >"$log" 2>&1
   rc=$?
   if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     echo "twins seed $seed: PASS"

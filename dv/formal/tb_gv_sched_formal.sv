@@ -15,7 +15,15 @@ module tb_gv_sched_formal;
   logic [BATCH_ID_BITS-1:0] retire_batch, free_pick;
   logic [1:0] retire_slot;
 
-  gv_sched_formal u_harness (
+`ifdef GV_FORMAL_FAIR
+  localparam bit FAIR = 1'b1;
+`else
+  localparam bit FAIR = 1'b0;
+`endif
+
+  gv_sched_formal #(
+      .FAIR(FAIR)
+  ) u_harness (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .new_go_i      (new_go),
@@ -52,7 +60,7 @@ module tb_gv_sched_formal;
 
   // EVENT COUNTS
   int parks, releases, pair_adds, pair_doubles, pair_cancels, bucket_doubles, bucket_cancels;
-  int entry_waits, full_batches;
+  int entry_waits, full_batches, full_run, full_longest, lookup_longest, stuck_longest;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -60,6 +68,11 @@ module tb_gv_sched_formal;
       if (u_harness.u_sched.u_table.do_park) parks++;
       if (u_harness.u_sched.u_table.release_parked) releases++;
       if (u_harness.u_sched.u_table.do_wait_entry) entry_waits++;
+      full_run = u_harness.store_full ? full_run + 1 : 0;
+      if (full_run > full_longest) full_longest = full_run;
+      if (u_harness.full_age_q > stuck_longest) stuck_longest = u_harness.full_age_q;
+      for (int i = 0; i < 8; i++)
+      if (u_harness.lookup_age_q[i] > lookup_longest) lookup_longest = u_harness.lookup_age_q[i];
       if (u_harness.pair_cancel) pair_cancels++;
       if (u_harness.op_fire && (u_harness.op_meta.kind == OP_ADD_PAIR)) pair_adds++;
       if (u_harness.op_fire && (u_harness.op_meta.kind == OP_DBL_PAIR)) pair_doubles++;
@@ -114,7 +127,10 @@ module tb_gv_sched_formal;
       $error("no accum_done after %0d cycles, %0d of %0d points taken", cycles, accepted, points);
     end
     $display("points %0d, cycles %0d", accepted, cycles);
-    $display("parks %0d, releases %0d, entry waits %0d", parks, releases, entry_waits);
+    $display("parks %0d, releases %0d, entry waits %0d, longest full store %0d cycles", parks,
+             releases, entry_waits, full_longest);
+    $display("longest lookup %0d cycles, longest full store without a freed entry %0d cycles",
+             lookup_longest, stuck_longest);
     $display("pair additions %0d, pair doublings %0d, pair cancellations %0d", pair_adds,
              pair_doubles, pair_cancels);
     $display("bucket doublings %0d, bucket cancellations %0d, full batches %0d", bucket_doubles,
