@@ -8,7 +8,9 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   cfg FE CB PB C NW NB BATCH            build, checked against the compiled top (decimal)
   watchdog CYCLES                       cycle limit of the whole run (decimal)
   mem LATENCY BP_PERCENT REORDER SEED   memory model behaviour (decimal)
-  memerr LO HI RESP                     beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR)
+  memerr LO HI RESP                     beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR); a case
+                                        with a job that maps its arrays gets DECERR lines for every
+                                        byte outside the rings and the mapped arrays
   beat ADDR DATA                        memory image, loaded when the line is read
   phase LOG2 DRING CRING RESET ABORT    ring of the next run; RESET and ABORT are cycles after
                                         the run's first tail write (decimal, 0 for none)
@@ -61,6 +63,10 @@ CRING_BASE = 0x1_0001_0000
 POINT_REGION = 0x2_0000_0000
 SCALAR_REGION = 0x3_0000_0000
 JOB_STRIDE = 0x0100_0000
+PAGE_BYTES = 4096
+RING_SPAN = 0x0100_0000  # both rings at their largest size
+ADDRESS_END = (1 << 64) - 1
+MAX_MEMORY_ERRORS = 64  # size of the memory model's error table
 PLAIN_CHECK_LIMIT = 64
 RESP_CODES = {"SLVERR": 2, "DECERR": 3}
 STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTED": 4, "PERM_FAULT": 5}
@@ -79,6 +85,9 @@ def value_of(expr, eng):
 
 def make_scalars(spec, count, eng, rng):
     mode = spec if isinstance(spec, str) else "random"
+    if isinstance(spec, dict) and "few" in spec:
+        values = [rng.randrange(eng.r) for _ in range(spec["few"])]
+        return [rng.choice(values) for _ in range(count)]
     if isinstance(spec, dict):
         return [value_of(spec["fill"], eng)] * count
     if isinstance(spec, list):
@@ -119,6 +128,11 @@ def make_scalars(spec, count, eng, rng):
 
 def make_points(spec, count, eng, rng):
     mode = spec if isinstance(spec, str) else "random"
+    if isinstance(spec, dict):
+        # Each element takes a point of a small pool or its negation, so equal and opposite
+        # points meet often.
+        pool = eng.random_points(spec["pool"], rng)
+        return [eng.neg(pt) if rng.getrandbits(1) else pt for pt in (rng.choice(pool) for _ in range(count))]
     if mode == "random":
         return eng.random_points(count, rng)
     if mode == "infinity":
@@ -182,6 +196,38 @@ def corrupt_raw(kind, raw, eng):
     return xc, yc, pad, k
 
 
+def array_offset(place, size):
+    """Offset of an array's base in its region. page_end puts its last 512-byte group at the end
+    of a 4 KB page, so the group fetch reaches into the next page."""
+    if place == "page_end":
+        span = -(-size // mm.ARRAY_ALIGN) * mm.ARRAY_ALIGN
+        return -(-span // PAGE_BYTES) * PAGE_BYTES - span
+    return place
+
+
+def mapped_range(base, size, region_base, mapping):
+    """Bytes of memory that answer for one array: exactly the array, the array up to the end of
+    its last page, or the whole region of the job."""
+    if mapping == "exact":
+        return base, base + size
+    if mapping == "page":
+        return base, max(base, -(-(base + size) // PAGE_BYTES) * PAGE_BYTES)
+    return region_base, region_base + JOB_STRIDE
+
+
+def unmapped_ranges(mapped):
+    """The gaps between the mapped ranges, which the memory answers with DECERR."""
+    gaps = []
+    last = 0
+    for lo, hi in sorted(r for r in mapped if r[1] > r[0]):
+        if lo > last:
+            gaps.append((last, lo))
+        last = max(last, hi)
+    if last < ADDRESS_END:
+        gaps.append((last, ADDRESS_END))
+    return gaps
+
+
 def beats_of(data):
     return [int.from_bytes(data[i:i + 32], "little") for i in range(0, len(data), 32)]
 
@@ -208,7 +254,19 @@ class CaseWriter:
     def bus_error(self, lo, size):
         return any(elo < lo + size and lo < ehi for elo, ehi, _ in self.error_ranges)
 
+    def layout(self, seq, job):
+        """Array bases of job SEQ, each in its own region."""
+        count = job.get("count", 0)
+        place = job.get("place", {})
+        point_base = POINT_REGION + JOB_STRIDE * seq
+        scalar_base = SCALAR_REGION + JOB_STRIDE * seq
+        point_base += array_offset(place.get("points", 0), count * self.eng.pb * 32)
+        scalar_base += array_offset(place.get("scalars", 0), count * 32)
+        return point_base, scalar_base
+
     def resolve_errors(self, jobs_by_phase):
+        jobs = [job for phase in jobs_by_phase for job in phase["jobs"]]
+        bases = [self.layout(seq, job) for seq, job in enumerate(jobs)]
         for err in self.case.get("memory", {}).get("errors", []):
             region = err["region"]
             if region == "desc":
@@ -216,12 +274,26 @@ class CaseWriter:
             elif region == "record":
                 lo, size = CRING_BASE + 128 * err["slot"], 128
             elif region == "scalar":
-                lo, size = SCALAR_REGION + JOB_STRIDE * err["job"] + 32 * err["element"], 32
+                lo, size = bases[err["job"]][1] + 32 * err["element"], 32
             elif region == "point":
-                lo, size = POINT_REGION + JOB_STRIDE * err["job"] + self.eng.pb * 32 * err["element"], self.eng.pb * 32
+                lo, size = bases[err["job"]][0] + self.eng.pb * 32 * err["element"], self.eng.pb * 32
             else:
                 raise ValueError(region)
             self.error_ranges.append((lo, lo + size, RESP_CODES[err.get("resp", "SLVERR")]))
+
+        # UNMAPPED MEMORY
+        if not any("map" in job for job in jobs):
+            return
+        mapped = [(DRING_BASE, DRING_BASE + RING_SPAN), (CRING_BASE, CRING_BASE + RING_SPAN)]
+        for seq, (job, (point_base, scalar_base)) in enumerate(zip(jobs, bases)):
+            count = job.get("count", 0)
+            mapping = job.get("map", "region")
+            mapped.append(mapped_range(point_base, count * self.eng.pb * 32, POINT_REGION + JOB_STRIDE * seq, mapping))
+            mapped.append(mapped_range(scalar_base, count * 32, SCALAR_REGION + JOB_STRIDE * seq, mapping))
+        for lo, hi in unmapped_ranges(mapped):
+            self.error_ranges.append((lo, hi, RESP_CODES["DECERR"]))
+        if len(self.error_ranges) > MAX_MEMORY_ERRORS:
+            raise ValueError(f"{len(self.error_ranges)} memory error ranges, the memory model holds {MAX_MEMORY_ERRORS}")
 
     def write(self):
         eng, case = self.eng, self.case
@@ -288,8 +360,7 @@ class CaseWriter:
         first = job.get("first_window", 0)
         wcount = job.get("window_count", 0)
         tag = job.get("tag", rng.getrandbits(64) | 1)
-        point_base = POINT_REGION + JOB_STRIDE * seq
-        scalar_base = SCALAR_REGION + JOB_STRIDE * seq
+        point_base, scalar_base = self.layout(seq, job)
 
         # ELEMENTS
         if "data_of" in job:

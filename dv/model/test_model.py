@@ -3,6 +3,7 @@ import random
 import galois
 import pytest
 
+from gen_case import array_offset, make_points, make_scalars, mapped_range, unmapped_ranges
 from msm_model import BLS12_381_COFACTOR, Engine
 
 TOYS = ("TOY64", "TOY96", "TOY128")
@@ -113,3 +114,36 @@ def test_element_checks():
     assert eng.check_element(eng.p, yc, 0, 5, False) == 0x3
     assert eng.check_element(xc, yc ^ 1, 0, 5, False) == 0x6
     assert eng.check_element(xc, yc, 0, eng.r, True) == 0x1
+
+
+def test_array_placement():
+    assert array_offset(0xE00, 96) == 0xE00
+    assert array_offset("page_end", 96) == 0xE00
+    assert array_offset("page_end", 32) == 0xE00
+    assert array_offset("page_end", 16 * 96) == 0xA00
+    assert array_offset("page_end", 33 * 96) == 0x200
+    assert array_offset("page_end", 64 * 96) == 0x800
+    assert array_offset("page_end", 0) == 0
+
+
+def test_unmapped_memory():
+    region = 0x2_0000_0000
+    assert mapped_range(region + 0xE00, 96, region, "exact") == (region + 0xE00, region + 0xE60)
+    assert mapped_range(region + 0xE00, 96, region, "page") == (region + 0xE00, region + 0x1000)
+    assert mapped_range(region + 0xE00, 96, region, "region") == (region, region + 0x0100_0000)
+    mapped = [(0x3000, 0x3060), (0x1000, 0x2000), (0x1800, 0x2400), (0x5000, 0x5000)]
+    gaps = unmapped_ranges(mapped)
+    assert gaps == [(0, 0x1000), (0x2400, 0x3000), (0x3060, (1 << 64) - 1)]
+    for lo, hi in mapped[:3]:
+        assert not any(glo < hi and lo < ghi for glo, ghi in gaps)
+
+
+def test_pool_points_and_few_scalars():
+    eng = Engine("TOY64", 8)
+    rng = random.Random(9)
+    points = make_points({"pool": 3}, 200, eng, rng)
+    xs = {pt[0] for pt in points}
+    assert len(xs) <= 3 and all(eng.on_curve(pt) for pt in points)
+    assert len(set(points)) > len(xs)
+    scalars = make_scalars({"few": 4}, 200, eng, rng)
+    assert len(set(scalars)) <= 4 and all(k < eng.r for k in scalars)

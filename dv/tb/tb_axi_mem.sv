@@ -42,7 +42,7 @@ module tb_axi_mem
 );
 
   localparam int B_LATENCY = 8;
-  localparam int MAX_ERRORS = 16;
+  localparam int MAX_ERRORS = 64;  // error ranges, unmapped memory included
 
   typedef struct {
     logic [AXI_ID_BITS-1:0]   id;
@@ -76,6 +76,7 @@ module tb_axi_mem
   longint unsigned cycle = 0;
   logic [1:0] write_resp;
   int unsigned outstanding_peak = 0;
+  int unsigned error_beats = 0;  // read beats answered with SLVERR or DECERR
   int unsigned window_peak = 0;  // since the last restart_peak()
   int unsigned seed = 0;
   bit seed_pending = 1'b0;
@@ -102,12 +103,13 @@ module tb_axi_mem
 
   function automatic void add_error(input longint unsigned lo, input longint unsigned hi,
                                     input logic [1:0] resp);
-    if (error_count < MAX_ERRORS) begin
-      error_lo[error_count]   = lo;
-      error_hi[error_count]   = hi;
-      error_resp[error_count] = resp;
-      error_count++;
+    if (error_count >= MAX_ERRORS) begin
+      $fatal(1, "memory: more than %0d error ranges", MAX_ERRORS);
     end
+    error_lo[error_count]   = lo;
+    error_hi[error_count]   = hi;
+    error_resp[error_count] = resp;
+    error_count++;
   endfunction
 
   // A host that repairs a region drops its error ranges before it resumes the ring.
@@ -238,6 +240,7 @@ module tb_axi_mem
           rid_o    <= reads[pick].id;
           rdata_o  <= read_beat(addr);
           rresp_o  <= resp_at(addr);
+          if (resp_at(addr) != RESP_OKAY) error_beats++;
           rlast_o  <= (reads[pick].beat == reads[pick].len);
         end
       end
@@ -296,5 +299,7 @@ module tb_axi_mem
       end
     end
   end
+
+  final $display("NOTE memory answered %0d read beats with an error", error_beats);
 
 endmodule
