@@ -241,7 +241,7 @@ module tb_axi_mem
           rdata_o  <= read_beat(addr);
           rresp_o  <= resp_at(addr);
           if (resp_at(addr) != RESP_OKAY) error_beats++;
-          rlast_o  <= (reads[pick].beat == reads[pick].len);
+          rlast_o <= (reads[pick].beat == reads[pick].len);
         end
       end
       if (rvalid_o && !rready_i) protocol_error("RREADY low with RVALID high");
