@@ -177,19 +177,32 @@ module tb_gv_msm;
   endtask
 
   // HOST DRIVER
-  // BREADY and RREADY stay high. Dropping one at the end of an access and raising it again for
-  // the next in the same time step lost the raise under Verilator, so a write response was never
-  // taken and the register port stalled.
   initial begin
     s_awvalid = 1'b0;
     s_wvalid  = 1'b0;
-    s_bready  = 1'b1;
+    s_bready  = 1'b0;
     s_arvalid = 1'b0;
-    s_rready  = 1'b1;
+    s_rready  = 1'b0;
     s_awaddr  = '0;
     s_araddr  = '0;
     s_wdata   = '0;
     s_wstrb   = '0;
+  end
+
+  // BREADY and RREADY are driven only by this process, once a clock. Verilator commits two
+  // nonblocking writes of one variable in one time step in the order of the statements in the
+  // code, not in the order they ran, so a ready that one access dropped and the next raised in
+  // the same step stayed low.
+  int ready_percent = 50;  // chance of each ready being high in a cycle
+
+  initial begin
+    if ($value$plusargs("ready_percent=%d", ready_percent))
+      ready_percent = ready_percent < 10 ? 10 : (ready_percent > 100 ? 100 : ready_percent);
+  end
+
+  always @(posedge clk) begin
+    s_bready <= $urandom_range(99) < ready_percent;
+    s_rready <= $urandom_range(99) < ready_percent;
   end
 
   task automatic reg_write(input int unsigned addr, input int unsigned data);
@@ -208,9 +221,8 @@ module tb_gv_msm;
         s_wvalid <= 1'b0;
       end
     join
-    while (!s_bvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_bvalid && s_bready));
     if (s_bresp != RESP_OKAY) mismatch($sformatf("register write %h answered %0d", addr, s_bresp));
-    @(posedge clk);
   endtask
 
   task automatic reg_read(input int unsigned addr, output int unsigned data);
@@ -218,10 +230,9 @@ module tb_gv_msm;
     s_arvalid <= 1'b1;
     do @(posedge clk); while (!s_arready);
     s_arvalid <= 1'b0;
-    while (!s_rvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_rvalid && s_rready));
     data = s_rdata;
     if (s_rresp != RESP_OKAY) mismatch($sformatf("register read %h answered %0d", addr, s_rresp));
-    @(posedge clk);
   endtask
 
   // From a random start state the internal reset may see no falling edge, so flops only clear

@@ -126,6 +126,8 @@ module tb_gv_msm_regs;
     if (seen != want) mismatch($sformatf("%s reads %h, expected %h", what, seen, want));
   endfunction
 
+  int b_waits = 0, r_waits = 0;  // cycles of a response held by a low ready
+
   task automatic finish_test(input string reason);
     if (finished) return;
     finished = 1'b1;
@@ -134,6 +136,10 @@ module tb_gv_msm_regs;
       errors++;
       $error("%s", reason);
     end
+    $display("NOTE responses held by backpressure: %0d write and %0d read cycles", b_waits,
+             r_waits);
+    if (reason == "" && (b_waits == 0 || r_waits == 0))
+      mismatch("no response was held by backpressure");
     if (u_harness.u_mem.protocol_errors != 0 && first_failure == "")
       first_failure = "memory protocol error";
     if (errors == 0 && u_harness.u_mem.protocol_errors == 0) $display("TEST PASSED");
@@ -241,6 +247,37 @@ module tb_gv_msm_regs;
     s_wstrb   = '0;
   end
 
+  // RESPONSE BACKPRESSURE
+  // BREADY and RREADY are driven only by this process, once a clock. Verilator commits two
+  // nonblocking writes of one variable in one time step in the order of the statements in the
+  // code, not in the order they ran, so a ready that an access loop dropped and raised again in
+  // the same step stayed low.
+  int ready_percent = 50;  // chance of each ready being high in a cycle
+  int b_stall = 0;  // cycles of BREADY low while BVALID is up
+  int r_stall = 0;
+
+  initial begin
+    if ($value$plusargs("ready_percent=%d", ready_percent))
+      ready_percent = ready_percent < 10 ? 10 : (ready_percent > 100 ? 100 : ready_percent);
+  end
+
+  always @(posedge clk) begin
+    b_waits += int'(rst_n && s_bvalid && !s_bready);
+    r_waits += int'(rst_n && s_rvalid && !s_rready);
+    if (b_stall > 0) begin
+      s_bready <= 1'b0;
+      if (s_bvalid) b_stall--;
+    end else begin
+      s_bready <= $urandom_range(99) < ready_percent;
+    end
+    if (r_stall > 0) begin
+      s_rready <= 1'b0;
+      if (s_rvalid) r_stall--;
+    end else begin
+      s_rready <= $urandom_range(99) < ready_percent;
+    end
+  end
+
   // One process drives the register port, and the access tasks hand their requests to it. This
   // keeps the channel code in one place instead of a copy at every call site.
   bit port_busy = 1'b0;
@@ -271,28 +308,18 @@ module tb_gv_msm_regs;
             s_wvalid <= 1'b0;
           end
         join
-        if (port_delay[2] > 0) begin
-          while (!s_bvalid) @(posedge clk);
-          repeat (port_delay[2]) @(posedge clk);
-        end
-        s_bready <= 1'b1;
-        do @(posedge clk); while (!s_bvalid);
+        b_stall = port_delay[2];
+        do @(posedge clk); while (!(s_bvalid && s_bready));
         port_resp = s_bresp;
-        s_bready <= 1'b0;
       end else begin
         s_araddr  <= port_addr[AXIL_ADDR_BITS-1:0];
         s_arvalid <= 1'b1;
         do @(posedge clk); while (!s_arready);
         s_arvalid <= 1'b0;
-        if (port_delay[2] > 0) begin
-          while (!s_rvalid) @(posedge clk);
-          repeat (port_delay[2]) @(posedge clk);
-        end
-        s_rready <= 1'b1;
-        do @(posedge clk); while (!s_rvalid);
+        r_stall = port_delay[2];
+        do @(posedge clk); while (!(s_rvalid && s_rready));
         port_data = s_rdata;
         port_resp = s_rresp;
-        s_rready <= 1'b0;
       end
       port_busy = 1'b0;
     end
@@ -922,7 +949,7 @@ module tb_gv_msm_regs;
     $display("NOTE %0d unmapped offsets checked", unmapped);
   endtask
 
-  // Two reads back to back with RREADY low: the slave may hold the second address, and the data
+  // Two reads back to back with RREADY held low: the slave may hold the second address, and the data
   // must come back in order.
   task automatic test_pipelined_reads();
     int unsigned first_value, second_value;
@@ -936,13 +963,11 @@ module tb_gv_msm_regs;
         s_arvalid <= 1'b0;
       end
       begin
-        repeat (8) @(posedge clk);
-        s_rready <= 1'b1;
-        do @(posedge clk); while (!s_rvalid);
+        r_stall = 8;
+        do @(posedge clk); while (!(s_rvalid && s_rready));
         first_value = s_rdata;
-        do @(posedge clk); while (!s_rvalid);
+        do @(posedge clk); while (!(s_rvalid && s_rready));
         second_value = s_rdata;
-        s_rready <= 1'b0;
       end
     join
     expect_eq("first of two pipelined reads", first_value, shadow["ID"]);
@@ -977,17 +1002,13 @@ module tb_gv_msm_regs;
     join
     fork
       begin
-        s_bready <= 1'b1;
-        do @(posedge clk); while (!s_bvalid);
+        do @(posedge clk); while (!(s_bvalid && s_bready));
         write_resp = s_bresp;
-        s_bready <= 1'b0;
       end
       begin
-        s_rready <= 1'b1;
-        do @(posedge clk); while (!s_rvalid);
+        do @(posedge clk); while (!(s_rvalid && s_rready));
         value = s_rdata;
         read_resp = s_rresp;
-        s_rready <= 1'b0;
       end
     join
     shadow["SCRUB_INTERVAL"] = 32'h0BAD_CAFE;
@@ -1237,6 +1258,42 @@ module tb_gv_msm_regs;
     else if (u_harness.dut.pass_start) pass_starts <= pass_starts + 1;
   end
 
+  // PRODUCT FORCES
+  // The product bus is forced and released only by this process. A force inside a forked
+  // process dereferenced a null pointer under Verilator.
+  typedef enum int {
+    PRODUCT_CLEAN,
+    PRODUCT_FLIP_ONCE,  // bit 0 of the next ingest product inverted
+    PRODUCT_STUCK       // bit 0 of every product high from pass stuck_from_pass on
+  } product_force_e;
+  product_force_e product_force = PRODUCT_CLEAN;
+  int stuck_from_pass = 0;
+  bit product_forced = 1'b0;
+
+  initial begin : product_forcer
+    forever begin
+      wait (product_force != PRODUCT_CLEAN);
+      if (product_force == PRODUCT_FLIP_ONCE) begin
+        do @(negedge clk); while (!u_harness.dut.mul_res_valid[FC_INGEST]);
+        force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o ^ fe_t'(1);
+        product_forced = 1'b1;
+        @(negedge clk);
+        release u_harness.dut.mul_res_data;
+        product_forced = 1'b0;
+        product_force  = PRODUCT_CLEAN;
+      end else begin
+        wait (pass_starts >= stuck_from_pass || product_force != PRODUCT_STUCK);
+        if (product_force == PRODUCT_STUCK) begin
+          force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o | fe_t'(1);
+          product_forced = 1'b1;
+          wait (product_force != PRODUCT_STUCK);
+          release u_harness.dut.mul_res_data;
+          product_forced = 1'b0;
+        end
+      end
+    end
+  end
+
   // Flips bits of the first occupied bucket once its accumulation has ended and before the
   // reduction reads it.
   always @(posedge clk) begin
@@ -1274,7 +1331,6 @@ module tb_gv_msm_regs;
     job_t job;
     int unsigned value;
     int slot = 0;
-    int first_start;
 
     ring_setup(RING_LOG2_USED);
     reg_write(at["IRQ_ENABLE"], IRQ_ALL);
@@ -1313,14 +1369,7 @@ module tb_gv_msm_regs;
     post_desc(slot, job);
     clear_record(CRING_BASE, slot);
     reg_write(at["RING_TAIL"], slot + 1);
-    fork
-      begin
-        do @(negedge clk); while (!u_harness.dut.mul_res_valid[FC_INGEST]);
-        force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o ^ fe_t'(1);
-        @(negedge clk);
-        release u_harness.dut.mul_res_data;
-      end
-    join_none
+    product_force = PRODUCT_FLIP_ONCE;
     wait_head(slot + 1, "job with one bad on-curve product");
     check_record("job with one bad on-curve product", CRING_BASE, slot, job, ST_OK, RSN_NONE, 0,
                  1'b1);
@@ -1335,15 +1384,11 @@ module tb_gv_msm_regs;
     post_desc(slot, job);
     clear_record(CRING_BASE, slot);
     reg_write(at["RING_TAIL"], slot + 1);
-    first_start = pass_starts;
-    fork
-      begin
-        wait (pass_starts == first_start + 2);
-        force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o | fe_t'(1);
-      end
-    join_none
+    stuck_from_pass = pass_starts + 2;
+    product_force   = PRODUCT_STUCK;
     wait_head(slot + 1, "job with a stuck product bit");
-    release u_harness.dut.mul_res_data;
+    product_force = PRODUCT_CLEAN;
+    wait (!product_forced);
     $asserton(0, u_harness.dut);
     check_record("job with a stuck product bit", CRING_BASE, slot, job, ST_PERM_FAULT, RSN_NONE, 1,
                  1'b0);
@@ -1387,9 +1432,12 @@ module tb_gv_msm_regs;
     reg_write(at["IRQ_STATUS"], IRQ_ALL);
     reg_write(at["RING_TAIL"], slot + 1);
     $assertoff(0, u_harness.dut);
-    force u_harness.dut.mul_res_data = u_harness.dut.u_fmul.res_data_o | fe_t'(1);
+    stuck_from_pass = pass_starts;
+    product_force   = PRODUCT_STUCK;
+    wait (product_forced);
     wait_head(slot + 1, "job with a stuck product bit from the start");
-    release u_harness.dut.mul_res_data;
+    product_force = PRODUCT_CLEAN;
+    wait (!product_forced);
     $asserton(0, u_harness.dut);
     check_record("job with a stuck product bit from the start", CRING_BASE, slot, job, ST_BAD_INPUT,
                  RSN_OFF_CURVE, 0, 1'b0);
@@ -1462,11 +1510,9 @@ module tb_gv_msm_regs;
       begin
         do @(posedge clk); while (!s_arready);
         s_arvalid <= 1'b0;
-        s_rready  <= 1'b1;
-        do @(posedge clk); while (!s_rvalid);
+        do @(posedge clk); while (!(s_rvalid && s_rready));
         value = s_rdata;
         resp  = s_rresp;
-        s_rready <= 1'b0;
         if (resp != RESP_OKAY || value != shadow["ID"])
           mismatch($sformatf("read held through reset answered %0d with %h", resp, value));
       end
@@ -1481,10 +1527,8 @@ module tb_gv_msm_regs;
             s_wvalid <= 1'b0;
           end
         join
-        s_bready <= 1'b1;
-        do @(posedge clk); while (!s_bvalid);
+        do @(posedge clk); while (!(s_bvalid && s_bready));
         if (s_bresp != RESP_OKAY) mismatch("write held through reset was refused");
-        s_bready <= 1'b0;
       end
     join
     reg_read(at["SCRUB_INTERVAL"], value);
