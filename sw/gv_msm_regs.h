@@ -65,6 +65,7 @@
 #define GV_REG_CNT_RECHECK     0x070u
 
 /* PERFORMANCE COUNTERS */
+/* Read _LO first: it latches the matching _HI word, which then reads the latched copy. */
 #define GV_REG_PERF_BUSY_LO    0x080u
 #define GV_REG_PERF_BUSY_HI    0x084u
 #define GV_REG_PERF_ADDS_LO    0x088u

@@ -761,12 +761,9 @@ module tb_gv_msm_regs;
   endtask
 
   task automatic read64(input string name, output longint unsigned value);
-    int unsigned hi, lo, hi_again;
-    do begin
-      reg_read(at[{name, "_HI"}], hi);
-      reg_read(at[{name, "_LO"}], lo);
-      reg_read(at[{name, "_HI"}], hi_again);
-    end while (hi != hi_again);
+    int unsigned hi, lo;
+    reg_read(at[{name, "_LO"}], lo);
+    reg_read(at[{name, "_HI"}], hi);
     value = {hi, lo};
   endtask
 
@@ -1445,6 +1442,75 @@ module tb_gv_msm_regs;
     expect_counter("CNT_PFAULT", 1, 1);
   endtask
 
+  // COUNTER CARRY
+  // The busy count is forced to just below a carry out of its low word while a job runs, and
+  // every LO and HI pair read across the carry must give one value of the count.
+  localparam longint unsigned CARRY_START = 64'h0000_0002_FFFF_FF80;
+  localparam longint unsigned CARRY_JUMP = 64'h0000_0007_0000_0010;
+  localparam int CARRY_READS = 400;
+
+  task automatic force_busy_count(input longint unsigned value);
+    @(negedge clk);
+    force u_harness.dut.u_host.u_regs.perf_busy_q = value;
+    @(negedge clk);
+    release u_harness.dut.u_host.u_regs.perf_busy_q;
+  endtask
+
+  task automatic test_carry();
+    job_t job;
+    longint unsigned start, value, last;
+    int unsigned lo, hi;
+    int before_carry = 0, after_carry = 0;
+
+    ring_setup(RING_LOG2_USED);
+    reg_write(at["CTRL"], CTRL_ENABLE);
+    make_job(0, 32, 0, 0, job);
+    post_desc(0, job);
+    clear_record(CRING_BASE, 0);
+    reg_write(at["RING_TAIL"], 1);
+    repeat (200) @(posedge clk);
+
+    // PAIRS ACROSS THE CARRY
+    start = cycle;
+    force_busy_count(CARRY_START);
+    last = CARRY_START;
+    for (int i = 0; i < CARRY_READS && after_carry < 4; i++) begin
+      reg_read(at["PERF_BUSY_LO"], lo);
+      reg_read(at["PERF_BUSY_HI"], hi);
+      value = {hi, lo};
+      if (value < last || value > CARRY_START + (cycle - start))
+        mismatch($sformatf(
+                 "PERF_BUSY reads %h after %h, %0d cycles after it was set to %h",
+                 value,
+                 last,
+                 cycle - start,
+                 CARRY_START
+                 ));
+      if (hi == CARRY_START[63:32]) before_carry++;
+      else if (hi == CARRY_START[63:32] + 1) after_carry++;
+      last = value;
+    end
+    $display("NOTE %0d PERF_BUSY reads before the carry and %0d after", before_carry, after_carry);
+    if (before_carry == 0 || after_carry == 0)
+      mismatch("PERF_BUSY reads did not span the carry of the low word");
+
+    // HI WITHOUT A NEW LO READ
+    reg_read(at["PERF_BUSY_LO"], lo);
+    force_busy_count(CARRY_JUMP);
+    reg_read(at["PERF_BUSY_HI"], hi);
+    expect_eq("PERF_BUSY_HI after the count moved on, without a new LO read", hi,
+              CARRY_START[63:32] + 1);
+    reg_read(at["PERF_ADDS_LO"], lo);
+    reg_read(at["PERF_BUSY_HI"], hi);
+    expect_eq("PERF_BUSY_HI after a LO read of another counter", hi, CARRY_START[63:32] + 1);
+    reg_read(at["PERF_BUSY_LO"], lo);
+    reg_read(at["PERF_BUSY_HI"], hi);
+    expect_eq("PERF_BUSY_HI after a new LO read", hi, CARRY_JUMP[63:32]);
+
+    wait_head(1, "job under the carry reads");
+    check_record("job under the carry reads", CRING_BASE, 0, job, ST_OK, RSN_NONE, 0, 1'b1);
+  endtask
+
   // TEST SELECTION
   // Each test runs in a process of its own, which keeps the code that a compiling simulator
   // generates for one process small.
@@ -1454,7 +1520,8 @@ module tb_gv_msm_regs;
     SELECT_ACCESS,
     SELECT_IRQ,
     SELECT_JOB,
-    SELECT_FAULT
+    SELECT_FAULT,
+    SELECT_CARRY
   } select_e;
   select_e selected = SELECT_NONE;
   bit test_done = 1'b0;
@@ -1480,6 +1547,12 @@ module tb_gv_msm_regs;
   initial begin
     wait (selected == SELECT_FAULT);
     test_fault();
+    test_done = 1'b1;
+  end
+
+  initial begin
+    wait (selected == SELECT_CARRY);
+    test_carry();
     test_done = 1'b1;
   end
 
@@ -1535,14 +1608,15 @@ module tb_gv_msm_regs;
     expect_eq("SCRUB_INTERVAL written through reset", value, 32'h1234);
     apply_reset(4);
 
-    if (!(test inside {"access", "irq", "job", "fault"}))
+    if (!(test inside {"access", "irq", "job", "fault", "carry"}))
       mismatch($sformatf("unknown test %s", test));
     else begin
       case (test)
         "access": selected = SELECT_ACCESS;
         "irq": selected = SELECT_IRQ;
         "job": selected = SELECT_JOB;
-        default: selected = SELECT_FAULT;
+        "fault": selected = SELECT_FAULT;
+        default: selected = SELECT_CARRY;
       endcase
       wait (test_done);
     end

@@ -349,8 +349,27 @@ module gv_host_regs
   logic rvalid_q;
   reg_data_t rdata_q, read_value;
   axi_resp_e rresp_q;
+  logic read_fire;
 
   assign s_axil_arready_o = active_q && !ar_full_q && !rvalid_q;
+  assign read_fire = ar_full_q;
+
+  // HIGH WORD LATCHES
+  // A read of a low word takes the high word of the same count in the same cycle, and the high
+  // offset returns that copy, so a carry between the two reads cannot tear the value.
+  reg_data_t busy_hi_q, adds_hi_q, slots_hi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_hi_q  <= '0;
+      adds_hi_q  <= '0;
+      slots_hi_q <= '0;
+    end else if (read_fire) begin
+      if (ar_addr_q == REG_PERF_BUSY_LO) busy_hi_q <= perf_busy_q[63:32];
+      if (ar_addr_q == REG_PERF_ADDS_LO) adds_hi_q <= perf_adds_q[63:32];
+      if (ar_addr_q == REG_PERF_SLOTS_LO) slots_hi_q <= perf_slots_q[63:32];
+    end
+  end
 
   always_comb begin
     unique case (ar_addr_q)
@@ -377,12 +396,12 @@ module gv_host_regs
       REG_CNT_PFAULT: read_value = cnt_pfault_q;
       REG_CNT_RECHECK: read_value = cnt_recheck_q;
       REG_PERF_BUSY_LO: read_value = perf_busy_q[31:0];
-      REG_PERF_BUSY_HI: read_value = perf_busy_q[63:32];
+      REG_PERF_BUSY_HI: read_value = busy_hi_q;
       REG_PERF_ADDS_LO: read_value = perf_adds_q[31:0];
-      REG_PERF_ADDS_HI: read_value = perf_adds_q[63:32];
+      REG_PERF_ADDS_HI: read_value = adds_hi_q;
       REG_PERF_BATCHES: read_value = perf_batches_q;
       REG_PERF_SLOTS_LO: read_value = perf_slots_q[31:0];
-      REG_PERF_SLOTS_HI: read_value = perf_slots_q[63:32];
+      REG_PERF_SLOTS_HI: read_value = slots_hi_q;
       default: read_value = '0;
     endcase
   end
@@ -398,7 +417,7 @@ module gv_host_regs
       if (s_axil_arvalid_i && s_axil_arready_o) begin
         ar_full_q <= 1'b1;
         ar_addr_q <= s_axil_araddr_i;
-      end else if (ar_full_q) begin
+      end else if (read_fire) begin
         ar_full_q <= 1'b0;
         rvalid_q  <= 1'b1;
         rdata_q   <= read_value;
@@ -433,6 +452,10 @@ module gv_host_regs
   `GV_ASSERT_HANDSHAKE(axil_b, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
   `GV_ASSERT_HANDSHAKE(axil_ar, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i)
   `GV_ASSERT_HANDSHAKE(axil_r, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
+  `GV_ASSERT(axil_b_once, s_axil_bvalid_o && s_axil_bready_i |=> !s_axil_bvalid_o)
+  `GV_ASSERT(axil_b_cause, $rose(s_axil_bvalid_o) |-> $past(write_fire))
+  `GV_ASSERT(axil_r_once, s_axil_rvalid_o && s_axil_rready_i |=> !s_axil_rvalid_o)
+  `GV_ASSERT(axil_r_cause, $rose(s_axil_rvalid_o) |-> $past(read_fire))
   `GV_ASSERT(ring_log2_range, ring_log2_q <= RING_LOG2_BITS'(RING_LOG2_MAX))
   `GV_ASSERT(tail_in_ring, $stable(ring_log2_q) |-> ((ring_tail_q & ~ring_mask) == '0))
 
