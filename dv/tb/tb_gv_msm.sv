@@ -534,7 +534,8 @@ module tb_gv_msm;
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_harness.m_arvalid && (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT) && !pass_read_seen) begin
+      if (u_harness.m_arvalid && !pass_read_seen &&
+          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT)) begin
         pass_read_seen = 1'b1;
         pass_first_read = cycle;
         in_reduce = 1'b0;

@@ -946,7 +946,7 @@ module tb_gv_msm_regs;
     $display("NOTE %0d unmapped offsets checked", unmapped);
   endtask
 
-  // Two reads back to back with RREADY held low: the slave may hold the second address, and the data
+  // Two reads back to back with RREADY low: the slave may hold the second address, and the data
   // must come back in order.
   task automatic test_pipelined_reads();
     int unsigned first_value, second_value;
