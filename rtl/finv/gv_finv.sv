@@ -108,6 +108,27 @@ module gv_finv
     return (ctx == BATCH_ID_BITS'(BATCH_CTX - 1)) ? '0 : ctx + 1'b1;
   endfunction
 
+  // Indexed reads go through views with an entry for every code of a batch
+  // id, so that none passes the end. The padding is never selected.
+  ctx_state_e [CTX_ROWS-1:0]                      state_view;
+  logic       [CTX_ROWS-1:0][  BATCH_ID_BITS-1:0] batch_view;
+  logic       [CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] count_view;
+  logic       [CTX_ROWS-1:0][      LANE_BITS-1:0] lane_view;
+  logic       [CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] pending_view;
+
+  always_comb begin
+    state_view = {CTX_ROWS{CTX_FREE}};
+    batch_view = '0;
+    count_view = '0;
+    lane_view = '0;
+    pending_view = '0;
+    state_view[BATCH_CTX-1:0] = ctx_state_q;
+    batch_view[BATCH_CTX-1:0] = ctx_batch_q;
+    count_view[BATCH_CTX-1:0] = ctx_count_q;
+    lane_view[BATCH_CTX-1:0] = ctx_lane_q;
+    pending_view[BATCH_CTX-1:0] = fwd_pending_q;
+  end
+
   // Stage handshakes
   logic fwd_slot, fwd_close, fwd_zero, fwd_busy;
   logic [BATCH_ID_BITS-1:0] fwd_seq_ctx;
@@ -127,7 +148,7 @@ module gv_finv
   assign clear = flush_i || pass_start_i;
 
   logic fwd_ctx_open;
-  assign fwd_ctx_open = (ctx_state_q[fwd_ptr_q] == CTX_FREE) || (ctx_state_q[fwd_ptr_q] == CTX_FWD);
+  assign fwd_ctx_open = (state_view[fwd_ptr_q] == CTX_FREE) || (state_view[fwd_ptr_q] == CTX_FWD);
 
   for (genvar ctx = 0; ctx < BATCH_CTX; ctx++) begin : g_closed
     assign ctx_closed[ctx] = (ctx_state_q[ctx] == CTX_CLOSED);
@@ -136,10 +157,10 @@ module gv_finv
   // A closed batch takes the tree once the sequencer has moved on and its
   // forward products have landed, and the inverter is free. Batches go
   // ahead of a waiting single inversion.
-  assign up_start = !flush_i && (ctx_state_q[up_ptr_q] == CTX_CLOSED) &&
-                    (fwd_seq_ctx != up_ptr_q) && (fwd_pending_q[up_ptr_q] == '0) && !up_busy &&
+  assign up_start = !flush_i && (state_view[up_ptr_q] == CTX_CLOSED) &&
+                    (fwd_seq_ctx != up_ptr_q) && (pending_view[up_ptr_q] == '0) && !up_busy &&
                     !sinv_active_q;
-  assign down_start = !flush_i && (ctx_state_q[down_ptr_q] == CTX_HELD) && !down_busy;
+  assign down_start = !flush_i && (state_view[down_ptr_q] == CTX_HELD) && !down_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +185,7 @@ module gv_finv
             SLOT_COUNT_BITS'(fwd_res && fwd_res_tag.ctx == BATCH_ID_BITS'(ctx));
       end
 
-      if (fwd_slot && ctx_state_q[fwd_ptr_q] == CTX_FREE) begin
+      if (fwd_slot && state_view[fwd_ptr_q] == CTX_FREE) begin
         ctx_state_q[fwd_ptr_q] <= CTX_FWD;
         ctx_batch_q[fwd_ptr_q] <= den_meta_i.batch;
       end
@@ -360,7 +381,7 @@ module gv_finv
       .flush_i     (flush_i),
       .start_i     (up_start),
       .ctx_i       (up_ptr_q),
-      .count_i     (ctx_count_q[up_ptr_q]),
+      .count_i     (count_view[up_ptr_q]),
       .ctx_o       (up_ctx),
       .busy_o      (up_busy),
       .done_o      (up_done),
@@ -394,7 +415,7 @@ module gv_finv
   logic sinv_res;
 
   assign sinv_req_ready_o = !flush_i && !sinv_active_q && !up_busy && !inv_busy &&
-                            (ctx_state_q[up_ptr_q] != CTX_CLOSED);
+                            (state_view[up_ptr_q] != CTX_CLOSED);
   assign sinv_take = sinv_req_valid_i && sinv_req_ready_o;
 
   assign inv_start = up_inv_start || sinv_take;
@@ -485,8 +506,8 @@ module gv_finv
       .flush_i     (flush_i),
       .start_i     (down_start),
       .ctx_i       (down_ptr_q),
-      .count_i     (ctx_count_q[down_ptr_q]),
-      .count_lane_i(ctx_lane_q[down_ptr_q]),
+      .count_i     (count_view[down_ptr_q]),
+      .count_lane_i(lane_view[down_ptr_q]),
       .ctx_o       (down_ctx),
       .busy_o      (down_busy),
       .done_o      (down_done),
@@ -613,7 +634,7 @@ module gv_finv
   logic [OUT_WIDTH-1:0] out_in, out_out;
   logic out_in_ready, out_valid;
 
-  assign out_meta.batch = ctx_batch_q[down_ctx];
+  assign out_meta.batch = batch_view[down_ctx];
   assign out_meta.slot = back_tag.addr[SLOT_BITS-1:0];
   assign out_meta.last = back_tag.pos[0];
   assign out_in = {out_meta, mul_res_data_i};
@@ -666,7 +687,7 @@ module gv_finv
   end
 
   assign win_fail_o = fail_q;
-  assign inv_idle_o = !up_busy && !sinv_active_q && (ctx_state_q[up_ptr_q] != CTX_CLOSED);
+  assign inv_idle_o = !up_busy && !sinv_active_q && (state_view[up_ptr_q] != CTX_CLOSED);
   assign idle_o = ctx_all_free && !fwd_busy && !up_busy && !down_busy && !inv_busy &&
                   !sinv_active_q && !sinv_fix_valid_q && !out_valid && (mulb_pending_q == '0) &&
                   (mulf_pending_q == '0);

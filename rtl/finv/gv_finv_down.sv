@@ -51,6 +51,7 @@ module gv_finv_down
   `include "gv_assert.svh"
 
   localparam int FE = FIELD_BITS;
+  localparam int LANE_ROWS = 1 << LANE_BITS;
   localparam logic [TAG_ADDR_BITS-1:0] TREE_BASE = TAG_ADDR_BITS'(tree_base(BATCH_MAX, LANES));
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_WIDTH = 2 * FE + FMUL_TAG_BITS;
@@ -93,6 +94,29 @@ module gv_finv_down
 
   logic pop;
   logic slot_inner;  // slot has a lane predecessor
+
+  // Indexed reads go through views with an entry for every code of the
+  // index, so that none passes the end. The padding reads zero.
+  logic [LANE_ROWS-1:0]         node_ready_view;
+  logic [LANE_ROWS-1:0]         lane_busy_view;
+  logic [ CTX_ROWS-1:0][FE-1:0] pre_view;
+  logic [ CTX_ROWS-1:0][FE-1:0] den_view;
+  logic [          FE-1:0]      pre_rdata;
+  logic [          FE-1:0]      den_rdata;
+
+  always_comb begin
+    node_ready_view = '0;
+    lane_busy_view = '0;
+    pre_view = '0;
+    den_view = '0;
+    node_ready_view[LANES-1:0] = node_ready_q;
+    lane_busy_view[LANES-1:0] = lane_busy_q;
+    pre_view[BATCH_CTX-1:0] = pre_rdata_i;
+    den_view[BATCH_CTX-1:0] = den_rdata_i;
+  end
+
+  assign pre_rdata = pre_view[ctx_q];
+  assign den_rdata = den_view[ctx_q];
   logic [TAG_POS_BITS-1:0] left, right;
   logic fix_go, node_go, slot_go;
   logic inv_room;
@@ -104,9 +128,9 @@ module gv_finv_down
   assign inv_room = (32'(out_count_i) + 32'(inv_reserved_q)) < OUT_DEPTH;
 
   assign fix_go = (state_q == DN_FIX) && (32'(reserved_q) < QUEUE_DEPTH);
-  assign node_go = (state_q == DN_NODE) && (phase_q == 2'd0) && node_ready_q[LANE_BITS'(node_q)] &&
+  assign node_go = (state_q == DN_NODE) && (phase_q == 2'd0) && node_ready_view[LANE_BITS'(node_q)] &&
                    (32'(reserved_q) + 2 <= QUEUE_DEPTH);
-  assign slot_go = (state_q == DN_BACK) && (phase_q == 2'd0) && !lane_busy_q[lane_q] && inv_room &&
+  assign slot_go = (state_q == DN_BACK) && (phase_q == 2'd0) && !lane_busy_view[lane_q] && inv_room &&
                    (32'(reserved_q) + 2 <= QUEUE_DEPTH);
 
   // START
@@ -317,7 +341,7 @@ module gv_finv_down
     desc_b_q   <= fetch_b;
     desc_tag_q <= fetch_tag;
     if (desc_cap_q) begin
-      shared_q <= pre_rdata_i[ctx_q];
+      shared_q <= pre_rdata;
     end
   end
 
@@ -327,14 +351,14 @@ module gv_finv_down
   logic queue_in_ready;
   logic [QUEUE_COUNT_BITS-1:0] queue_count;
 
-  assign push_a = (desc_a_q == A_SHARED) ? shared_q : pre_rdata_i[ctx_q];
+  assign push_a = (desc_a_q == A_SHARED) ? shared_q : pre_rdata;
 
   always_comb begin
     unique case (desc_b_q)
-      B_DEN: push_b = den_rdata_i[ctx_q];
+      B_DEN: push_b = den_rdata;
       B_ONE: push_b = MONT_ONE;
       B_R3: push_b = MONT_R3;
-      default: push_b = pre_rdata_i[ctx_q];
+      default: push_b = pre_rdata;
     endcase
   end
 

@@ -68,6 +68,7 @@ module gv_finv_fwd
   localparam int QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
   localparam int CHUNK_BITS = 64;
   localparam int ZERO_CHUNKS = (FE + CHUNK_BITS - 1) / CHUNK_BITS;
+  localparam int LANE_ROWS = 1 << LANE_BITS;
 
   function automatic logic [BATCH_ID_BITS-1:0] next_ctx(input logic [BATCH_ID_BITS-1:0] ctx);
     return (ctx == BATCH_ID_BITS'(BATCH_CTX - 1)) ? '0 : ctx + 1'b1;
@@ -165,11 +166,29 @@ module gv_finv_fwd
   logic s1_valid_q, s1_first_q;
   fwd_tag_t s1_tag_q;
 
+  // Indexed reads go through views with an entry for every code of the
+  // index, so that none passes the end. The padding reads zero.
+  logic [ CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] written_view;
+  logic [ CTX_ROWS-1:0]                      closed_view;
+  logic [ CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] count_view;
+  logic [LANE_ROWS-1:0]                      lane_ready_view;
+
+  always_comb begin
+    written_view = '0;
+    closed_view = '0;
+    count_view = '0;
+    lane_ready_view = '0;
+    written_view[BATCH_CTX-1:0] = written_q;
+    closed_view[BATCH_CTX-1:0] = ctx_closed_i;
+    count_view[BATCH_CTX-1:0] = ctx_count_i;
+    lane_ready_view[LANES-1:0] = lane_ready_q;
+  end
+
   assign queue_room = (32'(queue_count) + 32'(s1_valid_q)) < QUEUE_DEPTH;
   assign seq_first = (seq_slot_q < SLOT_COUNT_BITS'(LANES));
-  assign seq_go = !clear_i && (seq_slot_q < written_q[seq_ctx_q]) && lane_ready_q[seq_lane_q] &&
-                  queue_room;
-  assign seq_leave = !clear_i && ctx_closed_i[seq_ctx_q] && (seq_slot_q == ctx_count_i[seq_ctx_q]);
+  assign seq_go = !clear_i && (seq_slot_q < written_view[seq_ctx_q]) &&
+                  lane_ready_view[seq_lane_q] && queue_room;
+  assign seq_leave = !clear_i && closed_view[seq_ctx_q] && (seq_slot_q == count_view[seq_ctx_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,8 +260,18 @@ module gv_finv_fwd
   logic [QUEUE_WIDTH-1:0] queue_in, queue_out;
   logic queue_in_ready, queue_out_valid;
 
-  assign s1_prefix = s1_first_q ? MONT_ONE : pre_rdata_i[s1_tag_q.ctx];
-  assign queue_in  = {s1_prefix, den_rdata_i[s1_tag_q.ctx], s1_tag_q};
+  logic [CTX_ROWS-1:0][FE-1:0] pre_view;
+  logic [CTX_ROWS-1:0][FE-1:0] den_view;
+
+  always_comb begin
+    pre_view = '0;
+    den_view = '0;
+    pre_view[BATCH_CTX-1:0] = pre_rdata_i;
+    den_view[BATCH_CTX-1:0] = den_rdata_i;
+  end
+
+  assign s1_prefix = s1_first_q ? MONT_ONE : pre_view[s1_tag_q.ctx];
+  assign queue_in  = {s1_prefix, den_view[s1_tag_q.ctx], s1_tag_q};
 
   // A request already offered stays until the multiplier takes it, also in
   // a flush, because the multiplier has no flush and checks the hold rule.
@@ -291,5 +320,8 @@ module gv_finv_fwd
   `GV_ASSERT(fwd_seq_behind,
              (seq_ctx_q == ctx_i && !ctx_closed_i[seq_ctx_q]) |-> (seq_slot_q <= slot_q))
   `GV_ASSERT(fwd_written_once, w1_valid_q |-> !(seq_leave && seq_ctx_q == w1_ctx_q))
+  `GV_ASSERT(fwd_seq_ctx_range, int'(seq_ctx_q) < BATCH_CTX)
+  `GV_ASSERT(fwd_seq_lane_range, int'(seq_lane_q) < LANES)
+  `GV_ASSERT(fwd_s1_ctx_range, s1_valid_q |-> (int'(s1_tag_q.ctx) < BATCH_CTX))
 
 endmodule

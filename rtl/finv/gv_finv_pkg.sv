@@ -6,6 +6,7 @@ package gv_finv_pkg;
   localparam int TAG_POS_BITS = 8;
   localparam int TAG_LANE_BITS = 6;
   localparam int MAX_LANES = 1 << TAG_LANE_BITS;
+  localparam int CTX_ROWS = 1 << gv_pkg::BATCH_ID_BITS;  // every code of a batch id
 
   typedef enum logic [2:0] {
     TAG_UP   = 3'd0,  // tree node on the way up

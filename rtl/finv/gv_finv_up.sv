@@ -48,6 +48,7 @@ module gv_finv_up
   `include "gv_assert.svh"
 
   localparam int FE = FIELD_BITS;
+  localparam int LANE_ROWS = 1 << LANE_BITS;
   localparam logic [TAG_ADDR_BITS-1:0] TREE_BASE = TAG_ADDR_BITS'(tree_base(BATCH_MAX, LANES));
   localparam int QUEUE_DEPTH = 2;
   localparam int QUEUE_WIDTH = 2 * FE + FMUL_TAG_BITS;
@@ -77,6 +78,21 @@ module gv_finv_up
   logic left_ready, right_ready, root_ready;
   logic node_go, pop;
 
+  // Indexed reads go through views with an entry for every code of the
+  // index, so that none passes the end. The padding reads zero.
+  logic [LANE_ROWS-1:0]         ready_view;
+  logic [ CTX_ROWS-1:0][FE-1:0] pre_view;
+  logic [          FE-1:0]      pre_rdata;
+
+  always_comb begin
+    ready_view = '0;
+    pre_view = '0;
+    ready_view[LANES-1:0] = ready_q;
+    pre_view[BATCH_CTX-1:0] = pre_rdata_i;
+  end
+
+  assign pre_rdata = pre_view[ctx_q];
+
   // START
   logic [ TAG_POS_BITS-1:0] start_leaves;
   logic [TAG_ADDR_BITS-1:0] start_base;
@@ -91,8 +107,8 @@ module gv_finv_up
   // have landed. Leaves are always there.
   assign left = {node_q[TAG_POS_BITS-2:0], 1'b0};
   assign right = {node_q[TAG_POS_BITS-2:0], 1'b1};
-  assign left_ready = (left >= leaves_q) || ready_q[LANE_BITS'(left)];
-  assign right_ready = (right >= leaves_q) || ready_q[LANE_BITS'(right)];
+  assign left_ready = (left >= leaves_q) || ready_view[LANE_BITS'(left)];
+  assign right_ready = (right >= leaves_q) || ready_view[LANE_BITS'(right)];
   assign root_ready = (leaves_q == TAG_POS_BITS'(1)) || ready_q[1];
   assign pop = cand_valid_o && cand_pop_i;
 
@@ -174,7 +190,7 @@ module gv_finv_up
       desc_tag_q.pos  <= node_q;
     end
     if (desc_cap_q) begin
-      shared_q <= pre_rdata_i[ctx_q];
+      shared_q <= pre_rdata;
     end
   end
 
@@ -200,7 +216,7 @@ module gv_finv_up
   assign pre_wdata_o = inv_result_i;
 
   assign inv_start_o = (state_q == UP_LOAD) && !flush_i;
-  assign inv_value_o = pre_rdata_i[ctx_q];
+  assign inv_value_o = pre_rdata;
 
   assign zero_o = (state_q == UP_INV) && inv_done_i && inv_zero_i;
   assign done_o = (state_q == UP_INV) && inv_done_i;
@@ -211,7 +227,7 @@ module gv_finv_up
   logic queue_in_ready;
   logic [QUEUE_COUNT_BITS-1:0] queue_count;
 
-  assign queue_in = {shared_q, pre_rdata_i[ctx_q], FMUL_TAG_BITS'(desc_tag_q)};
+  assign queue_in = {shared_q, pre_rdata, FMUL_TAG_BITS'(desc_tag_q)};
 
   // Drained through the multiplier in a flush, see gv_finv_fwd.
   gv_fifo #(

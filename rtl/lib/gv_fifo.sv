@@ -20,8 +20,12 @@ module gv_fifo
 
 `include "gv_assert.svh"
 
-  // Entries are a register bank, not a memory, because FIFOs stay shallow
-  logic [DEPTH-1:0][WIDTH-1:0] store_q;
+  // Entries are a register bank, not a memory, because FIFOs stay shallow.
+  // The bank has a row for every pointer value, so the read never passes its
+  // end. Rows from DEPTH up are never written, and synthesis drops them.
+  localparam int ROWS = 1 << PTR_BITS;
+
+  logic [ROWS-1:0][WIDTH-1:0] store_q;
   logic [PTR_BITS-1:0] rd_ptr_q, wr_ptr_q;
   logic [CNT_BITS-1:0] count_q;
   logic push, pop;
@@ -57,9 +61,12 @@ module gv_fifo
 
   // STORAGE
   always_ff @(posedge clk_i) begin
-    if (push) store_q[wr_ptr_q] <= in_data_i;
+    if (push && (int'(wr_ptr_q) < DEPTH)) store_q[wr_ptr_q] <= in_data_i;
   end
 
   `GV_ASSERT_HANDSHAKE(fifo_out, out_valid_o, out_ready_i || flush_i, out_data_o)
+  `GV_ASSERT(fifo_read_range, int'(rd_ptr_q) < DEPTH)
+  `GV_ASSERT(fifo_write_range, int'(wr_ptr_q) < DEPTH)
+  `GV_ASSERT(fifo_count_range, int'(count_q) <= DEPTH)
 
 endmodule

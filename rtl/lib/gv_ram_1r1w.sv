@@ -84,13 +84,17 @@ module gv_ram_1r1w #(
 
   // BEHAVIORAL ARRAY
   // Where tiles hold the words this array is left unused.
+  // The array has a row for every address, so no read index passes its end.
+  // Rows from DEPTH up are never written, and synthesis drops them.
+  localparam int ROWS = 1 << ADDR_BITS;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem[ROWS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (!USE_MACROS) begin : g_array
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
+      if (we_i && (int'(waddr_i) < DEPTH)) begin
         mem[waddr_i] <= wdata_i;
       end
     end

@@ -104,13 +104,17 @@ module gv_ram_1rw #(
   // BEHAVIORAL ARRAY
   // The testbench reaches every word through mem, so it stays at this level.
   // Where tiles hold the words this array is left unused.
+  // The array has a row for every address, so no read index passes its end.
+  // Rows from DEPTH up are never written, and synthesis drops them.
+  localparam int ROWS = 1 << ADDR_BITS;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem[ROWS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (!USE_MACROS) begin : g_array
     always_ff @(posedge clk_i) begin
-      if (req_i && we_i) begin
+      if (req_i && we_i && (int'(addr_i) < DEPTH)) begin
         mem[addr_i] <= wdata_i;
       end
     end

@@ -28,7 +28,18 @@ module gv_padd_ctx_pool #(
 
   assign available_o = (count_q != '0);
   assign full_o = (count_q == COUNT_BITS'(CONTEXTS));
-  assign take_ctx_o = free_q[head_q];
+
+  // The head reads through a view with an entry for every pointer code, so
+  // that it never passes the end. The padding is never selected.
+  localparam int ROWS = 1 << CTX_BITS;
+
+  logic [CTX_BITS-1:0] free_view[ROWS];
+
+  always_comb begin
+    for (int i = 0; i < ROWS; i++) free_view[i] = (i < CONTEXTS) ? free_q[i] : '0;
+  end
+
+  assign take_ctx_o = free_view[head_q];
 
   // LIST AND POINTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -56,6 +67,8 @@ module gv_padd_ctx_pool #(
   // CHECKS
   `GV_ASSERT(pool_take_empty, take_i |-> available_o)
   `GV_ASSERT(pool_give_full, (give_i && !flush_i) |-> !full_o)
+  `GV_ASSERT(pool_head_range, int'(head_q) < CONTEXTS)
+  `GV_ASSERT(pool_tail_range, int'(tail_q) < CONTEXTS)
 
 `ifdef GV_ASSERT_ON
   logic [CONTEXTS-1:0] is_free_q;
