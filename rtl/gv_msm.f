@@ -34,6 +34,7 @@ finv/gv_finv_up.sv
 finv/gv_finv_down.sv
 finv/gv_finv_inv.sv
 finv/gv_finv.sv
+padd/gv_padd_pkg.sv
 padd/gv_padd_ctx_pool.sv
 padd/gv_padd_batch.sv
 padd/gv_padd.sv

@@ -1,6 +1,7 @@
 // Batched affine additions and doublings, sequenced through the shared multiplier.
 module gv_padd
   import gv_pkg::*;
+  import gv_padd_pkg::*;
 #(
     parameter int FIELD_BITS = 381,
     parameter int BATCH_MAX = 256,
@@ -95,24 +96,27 @@ module gv_padd
     logic [CTX_BITS-1:0]       ctx;
   } slot_handle_t;
 
+  // Handles, steps and tags carry even parity wherever they are queued or
+  // travel through the multiplier.
+  typedef struct packed {
+    slot_handle_t handle;
+    logic         parity;
+  } sealed_handle_t;
+
   typedef struct packed {
     step_e        step;
     slot_handle_t handle;
+    logic         parity;
   } work_t;
 
   typedef struct packed {
-    product_e product;
+    product_e     product;
     slot_handle_t handle;
+    logic         parity;
   } mul_tag_t;
 
   typedef struct packed {
-    slot_kind_e             kind;
-    logic [BUCKET_BITS-1:0] bucket;
-    logic [ENTRY_BITS-1:0]  entry;
-  } slot_info_t;
-
-  typedef struct packed {
-    slot_info_t    info;
+    info_word_t    meta;
     logic [FE-1:0] y2;
     logic [FE-1:0] y1;
     logic [FE-1:0] x1;
@@ -123,6 +127,17 @@ module gv_padd
   if (TAG_USED_BITS >= FMUL_TAG_BITS) begin : g_tag_check
     $error("gv_padd: multiplier tag too narrow for %0d bits", TAG_USED_BITS);
   end
+
+  if (int'(INFO_COLUMNS[INFO_BITS-1]) >= (1 << SYNDROME_BITS)) begin : g_code_check
+    $error("gv_padd: %0d syndrome bits are too few for the slot metadata", SYNDROME_BITS);
+  end
+
+  function automatic sealed_handle_t seal(input slot_handle_t handle);
+    sealed_handle_t sealed;
+    sealed.handle = handle;
+    sealed.parity = ^handle;
+    return sealed;
+  endfunction
 
   function automatic logic is_doubling(input slot_kind_e kind);
     return (kind == OP_DBL_BUCKET) || (kind == OP_DBL_PAIR);
@@ -156,10 +171,13 @@ module gv_padd
   assign op_fire = op_valid_i && op_ready_o;
   assign op_addr = operand_addr(op_meta_i.batch, op_meta_i.slot[SLOT_ADDR_BITS-1:0]);
 
+  slot_info_t op_info;
+
   always_comb begin
-    op_row.info.kind = op_meta_i.kind;
-    op_row.info.bucket = op_meta_i.bucket;
-    op_row.info.entry = op_meta_i.entry;
+    op_info.kind = op_meta_i.kind;
+    op_info.bucket = op_meta_i.bucket;
+    op_info.entry = op_meta_i.entry;
+    op_row.meta = info_encode(op_info);
     op_row.y2 = op_y2_i;
     op_row.y1 = op_y1_i;
     op_row.x1 = op_x1_i;
@@ -228,7 +246,7 @@ module gv_padd
   logic         [CTX_BITS-1:0] ctx_new;
   logic                        ctx_all_free;
   logic                        out_fire;
-  slot_handle_t                out_handle_q;
+  sealed_handle_t              out_handle_q;
 
   assign inv_ready_o = live_q && !flush_i && ctx_available;
   assign inv_fire = inv_valid_i && inv_ready_o;
@@ -243,20 +261,22 @@ module gv_padd
       .available_o(ctx_available),
       .take_ctx_o (ctx_new),
       .give_i     (out_fire),
-      .give_ctx_i (out_handle_q.ctx),
+      .give_ctx_i (out_handle_q.handle.ctx),
       .full_o     (ctx_all_free)
   );
 
   // INVERSE INTAKE
-  slot_handle_t start_in;
-  logic         start_in_ready;
-  logic         start_avail;
-  logic         start_take;
-  slot_handle_t start_head;
+  slot_handle_t   start_handle;
+  sealed_handle_t start_in;
+  logic           start_in_ready;
+  logic           start_avail;
+  logic           start_take;
+  sealed_handle_t start_head;
 
-  assign start_in.batch = inv_meta_i.batch;
-  assign start_in.slot  = inv_meta_i.slot[SLOT_ADDR_BITS-1:0];
-  assign start_in.ctx   = ctx_new;
+  assign start_handle.batch = inv_meta_i.batch;
+  assign start_handle.slot = inv_meta_i.slot[SLOT_ADDR_BITS-1:0];
+  assign start_handle.ctx = ctx_new;
+  assign start_in = seal(start_handle);
 
   logic                inv_re;
   logic [CTX_BITS-1:0] inv_raddr;
@@ -278,7 +298,7 @@ module gv_padd
   logic [$clog2(CONTEXTS+1)-1:0] unused_start_count;
 
   gv_fifo #(
-      .WIDTH($bits(slot_handle_t)),
+      .WIDTH($bits(sealed_handle_t)),
       .DEPTH(CONTEXTS)
   ) u_start_queue (
       .clk_i      (clk_i),
@@ -318,6 +338,7 @@ module gv_padd
       PROD_LAMBDA: next_work.step = STEP_X3;
       default: next_work.step = STEP_Y3;
     endcase
+    next_work.parity = ^{next_work.step, next_work.handle};
   end
 
   // Steps waiting to issue
@@ -395,8 +416,9 @@ module gv_padd
     if (ready_avail) begin
       pick = ready_head;
     end else begin
-      pick.step   = STEP_OPEN;
-      pick.handle = start_head;
+      pick.step = STEP_OPEN;
+      pick.handle = start_head.handle;
+      pick.parity = ^{STEP_OPEN, start_head.handle};
     end
   end
 
@@ -427,7 +449,7 @@ module gv_padd
   fmul_ctrl_t req_ctrl;
   logic       s1_doubling;
 
-  assign s1_doubling = is_doubling(operand_rd.info.kind);
+  assign s1_doubling = is_doubling(operand_rd.meta.info.kind);
 
   always_comb begin
     req_ctrl = '0;
@@ -472,6 +494,7 @@ module gv_padd
         mul_req_d_o = operand_rd.y1;
       end
     endcase
+    s1_tag.parity = ^{s1_tag.product, s1_tag.handle};
     req_ctrl.tag = FMUL_TAG_BITS'(s1_tag);
   end
 
@@ -498,16 +521,19 @@ module gv_padd
   logic       [CTX_BITS-1:0] out_raddr;
   logic       [      FE-1:0] out_x3_rd;
   logic       [      FE-1:0] out_y3_rd;
-  slot_info_t                out_info_rd;
+  info_word_t                out_info_rd;
+  info_read_t                out_info;
 
+  // The metadata word moves over with its check bits as read, and is
+  // corrected only where the result leaves.
   gv_ram_1r1w #(
-      .WIDTH($bits(slot_info_t)),
+      .WIDTH(INFO_WORD_BITS),
       .DEPTH(CONTEXTS)
   ) u_out_info_ram (
       .clk_i  (clk_i),
       .we_i   (mul_fire && (s1_work_q.step == STEP_OPEN)),
       .waddr_i(s1_work_q.handle.ctx),
-      .wdata_i(operand_rd.info),
+      .wdata_i(operand_rd.meta),
       .re_i   (out_x3_re),
       .raddr_i(out_raddr),
       .rdata_o(out_info_rd)
@@ -540,15 +566,15 @@ module gv_padd
   );
 
   // OUTPUT STAGE
-  logic                                  out_avail;
-  logic                                  out_go;
-  logic                                  out_valid_q;
-  slot_handle_t                          out_head;
-  logic                                  to_pair;
-  logic         [$clog2(CONTEXTS+1)-1:0] unused_out_count;
+  logic                                    out_avail;
+  logic                                    out_go;
+  logic                                    out_valid_q;
+  sealed_handle_t                          out_head;
+  logic                                    to_pair;
+  logic           [$clog2(CONTEXTS+1)-1:0] unused_out_count;
 
   gv_fifo #(
-      .WIDTH($bits(slot_handle_t)),
+      .WIDTH($bits(sealed_handle_t)),
       .DEPTH(CONTEXTS)
   ) u_out_queue (
       .clk_i      (clk_i),
@@ -556,7 +582,7 @@ module gv_padd
       .flush_i    (flush_i),
       .in_valid_i (y3_we),
       .in_ready_o (out_in_ready),
-      .in_data_i  (res_tag.handle),
+      .in_data_i  (seal(res_tag.handle)),
       .out_valid_o(out_avail),
       .out_ready_i(out_go),
       .out_data_o (out_head),
@@ -565,7 +591,7 @@ module gv_padd
 
   assign out_go = live_q && !flush_i && out_avail && (!out_valid_q || out_fire);
   assign out_x3_re = out_go;
-  assign out_raddr = out_head.ctx;
+  assign out_raddr = out_head.handle.ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -581,14 +607,15 @@ module gv_padd
     end
   end
 
-  assign to_pair = is_pair(out_info_rd.kind);
+  assign out_info = info_decode(out_info_rd);
+  assign to_pair = is_pair(out_info.info.kind);
   assign bwr_valid_o = out_valid_q && !flush_i && !to_pair;
-  assign bwr_bucket_o = out_info_rd.bucket;
+  assign bwr_bucket_o = out_info.info.bucket;
   assign bwr_x_o = out_x3_rd;
   assign bwr_y_o = out_y3_rd;
   assign pair_valid_o = out_valid_q && !flush_i && to_pair;
-  assign pair_meta_o.bucket = out_info_rd.bucket;
-  assign pair_meta_o.entry = out_info_rd.entry;
+  assign pair_meta_o.bucket = out_info.info.bucket;
+  assign pair_meta_o.entry = out_info.info.entry;
   assign pair_x_o = out_x3_rd;
   assign pair_y_o = out_y3_rd;
   assign out_fire = (bwr_valid_o && bwr_ready_i) || (pair_valid_o && pair_ready_i);
@@ -610,14 +637,34 @@ module gv_padd
       .inv_slot_i    (inv_meta_i.slot[SLOT_ADDR_BITS-1:0]),
       .inv_last_i    (inv_meta_i.last),
       .retire_i      (out_fire),
-      .retire_batch_i(out_handle_q.batch),
-      .retire_slot_i (out_handle_q.slot),
+      .retire_batch_i(out_handle_q.handle.batch),
+      .retire_slot_i (out_handle_q.handle.slot),
       .free_valid_o  (batch_free_valid_o),
       .free_id_o     (batch_free_id_o),
       .idle_o        (batch_idle)
   );
 
-  assign win_fail_o = 1'b0;
+  // STORAGE CHECKS
+  // Any flipped bit in stored metadata, a queued handle or a tag fails the
+  // window. Corrected metadata still routes the result, so the pass ends
+  // and the window is rerun.
+  logic meta_read;
+  logic meta_error;
+  logic handle_error;
+  logic fail_q;
+
+  assign meta_read = mul_fire && ((s1_work_q.step == STEP_OPEN) || (s1_work_q.step == STEP_Y3));
+  assign meta_error = (meta_read && info_error(operand_rd.meta)) || (out_fire && out_info.error);
+  assign handle_error = (ready_take && (^ready_head)) || (start_take && (^start_head)) ||
+                        (mul_fire && (^s1_work_q)) || (res_take && (^res_tag)) ||
+                        (out_go && (^out_head)) || (out_fire && (^out_handle_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fail_q <= 1'b0;
+    else fail_q <= !flush_i && (meta_error || handle_error);
+  end
+
+  assign win_fail_o = fail_q;
   assign idle_o = ctx_all_free && (inflight_q == '0) && batch_idle && (sum_pending_q == '0);
 
   // Read only by the checks
@@ -678,7 +725,7 @@ module gv_padd
       ctx_live_q <= '0;
     end else begin
       if (inv_fire) ctx_live_q[ctx_new] <= 1'b1;
-      if (out_fire) ctx_live_q[out_handle_q.ctx] <= 1'b0;
+      if (out_fire) ctx_live_q[out_handle_q.handle.ctx] <= 1'b0;
     end
   end
 
@@ -695,5 +742,6 @@ module gv_padd
   `GV_COVER(padd_out_stall, out_valid_q && !out_fire)
   `GV_COVER(padd_contexts_full, inv_valid_i && !ctx_available)
   `GV_COVER(padd_batch_free, batch_free_valid_o)
+  `GV_COVER(padd_meta_corrected, out_fire && out_info.error && !out_info.uncorrectable)
 
 endmodule
