@@ -62,6 +62,8 @@ def sim_command(case, path, work, simulator):
             "--define", f"GV_WINDOW_BITS={build['window_bits']}",
             "--define", f"GV_BATCH_MAX={build['batch_max']}",
             "--plusarg", f"+case={work / 'data' / 'case.txt'}"]
+    for plusarg in case.get("plusargs", []):
+        cmd += ["--plusarg", plusarg]
     if case.get("random_init", True):
         cmd += ["--rand-init", "gv_msm"]
     return cmd
