@@ -571,7 +571,7 @@ module gv_padd
   logic                                    out_valid_q;
   sealed_handle_t                          out_head;
   logic                                    to_pair;
-  logic           [$clog2(CONTEXTS+1)-1:0] unused_out_count;
+  logic           [$clog2(CONTEXTS+1)-1:0] out_count;
 
   gv_fifo #(
       .WIDTH($bits(sealed_handle_t)),
@@ -586,7 +586,7 @@ module gv_padd
       .out_valid_o(out_avail),
       .out_ready_i(out_go),
       .out_data_o (out_head),
-      .count_o    (unused_out_count)
+      .count_o    (out_count)
   );
 
   assign out_go = live_q && !flush_i && out_avail && (!out_valid_q || out_fire);
@@ -734,13 +734,33 @@ module gv_padd
              mul_res_valid_i |-> (mul_res_tag_i == FMUL_TAG_BITS'(issued_tag_q[MUL_LATENCY-1])))
   `GV_ASSERT(padd_result_ctx_live, res_take |-> ctx_live_q[res_tag.handle.ctx])
   `GV_ASSERT(padd_issue_ctx_live, (mul_fire && !flush_i) |-> ctx_live_q[s1_work_q.handle.ctx])
+
+  // CONTEXT BOUND
+  // The adder is the multiplier's first client, so the inverter issues the
+  // product of an inverse only in a cycle in which the adder issues none.
+  // Contexts outside the output stage then never exceed one multiplier
+  // latency plus the intake stages. The bucket port is ready throughout a
+  // pass and the scheduler takes a pair result within a few cycles, so the
+  // output stage holds only a few contexts. Together the two bounds keep a
+  // context free for every inverse at the top level.
+  localparam int INNER_BOUND = MUL_LATENCY + 4;
+  localparam int OUT_BOUND = CONTEXTS - INNER_BOUND - 1;
+
+  int contexts_live;
+  int contexts_out;
+
+  assign contexts_live = $countones(ctx_live_q);
+  assign contexts_out  = int'(out_count) + int'(out_valid_q);
+
+  `GV_ASSERT(padd_contexts_inner, (contexts_live - contexts_out) <= INNER_BOUND, clk_i,
+             rst_ni && !flush_i)
+  `GV_ASSERT(padd_contexts_out, contexts_out <= OUT_BOUND, clk_i, rst_ni && !flush_i)
 `endif
 
   // COVERAGE
   `GV_COVER(padd_mul_stall, mul_req_valid_o && !mul_req_ready_i)
   `GV_COVER(padd_doubling, mul_fire && (s1_tag.product == PROD_T))
   `GV_COVER(padd_out_stall, out_valid_q && !out_fire)
-  `GV_COVER(padd_contexts_full, inv_valid_i && !ctx_available)
   `GV_COVER(padd_batch_free, batch_free_valid_o)
   `GV_COVER(padd_meta_corrected, out_fire && out_info.error && !out_info.uncorrectable)
 
