@@ -246,6 +246,66 @@ queue. Re-entries and pair results go ahead of fresh points. Only a fresh
 point that must be parked needs a free entry, and the store holds
 ``3 * BATCH_MAX + 32`` entries.
 
+Adder storage
+-------------
+
+``gv_padd`` keeps a slot for up to about 3,000 cycles at 381 bits. The op
+writes the operands and the slot metadata (kind, bucket and collision entry,
+28 bits) into the operand store, and the slot's first product copies the
+metadata into its slot context, where it stays until the result leaves.
+
+- The metadata is stored with seven check bits of a SEC-DED code: a Hamming
+  code in which data bit ``j`` takes the ``j``-th code position that is not a
+  power of two, and an overall parity bit on top. The op generates the code,
+  and the word moves into the slot context with its check bits as read.
+- The word is checked at every read of the operand store, and decoded where
+  the result leaves. One flipped bit is corrected for the routing, so the
+  bucket write or pair result goes where the scheduler expects it and the
+  pass ends.
+- Every error, corrected or not, asserts ``win_fail_o`` for one cycle, which
+  marks the window failed, and the window is rerun from the checkpoint.
+- Slot handles (batch, slot, context), issue steps and multiplier tags carry
+  one even-parity bit in every queue, in the issue register and through the
+  multiplier. A parity error also fails the window.
+
+We correct the metadata rather than only detect an error because a wrong
+bucket or entry would send the result to a bucket or entry that is not
+waiting for it. The right one would then stay busy, the pass would never
+end, and the retry would never start.
+
+The operand values (x1, y1, y2, the sum x1 + x2, the inverse, lambda and
+x3) carry no code, because an upset in one of them is caught by the window's
+acceptance test:
+
+- Each of these values enters the result through the slope or the point on
+  the line of the addition. A wrong value gives a result on
+  ``y^2 = x^3 + b'`` with ``b'`` other than ``b``, unless the wrong value is
+  one of a few out of ``p``.
+- The affine and XYZZ formulas do not use ``b``. A doubling keeps an
+  off-curve point on its own curve, and an addition with an on-curve point
+  gives a point on neither curve, so the bucket and the window sum stay off
+  the curve.
+- An off-curve bucket cannot cancel against an incoming point, since its
+  negative would then lie on the curve.
+
+This is the path that an upset of a multiplier result takes, which the upset
+campaign injects. The testbench injects metadata upsets by flipping bits of
+``u_padd.u_operand_ram.mem``, whose rows hold the metadata word in their top
+35 bits (entry, bucket and kind from bit ``3 * FE``, then the check bits).
+
+Two flipped bits in one metadata word, or a flipped handle or tag bit, are
+detected and fail the window, but the result can then reach the wrong bucket,
+entry or context, and the pass can wait forever. Handles and tags are held in
+flops, not in RAM.
+
+The slot contexts are never all taken at the top level. The adder is the
+multiplier's first client, so the inverter issues the product of an inverse
+only in a cycle in which the adder issues none. Contexts outside the output
+stage therefore never exceed ``fmul_latency + 4``, and the output stage holds
+only a few, because the bucket port is ready throughout a pass and the
+scheduler takes a pair result within a few cycles. The assertions
+``padd_contexts_inner`` and ``padd_contexts_out`` check both bounds.
+
 Reduction
 ---------
 
@@ -293,8 +353,10 @@ Memories
 Every RAM sits behind ``gv_ram_1rw`` or ``gv_ram_1r1w``. Arrays of more than
 4,096 bits map to ASAP7 fakeram (1RW) or fakeregfile (1R1W) tiles in the
 layout build (define ``GV_ASAP7_MACROS``) and stay behavioral arrays in
-simulation. The sizes below are at 381 bits with 13-bit windows and batches
-of 256.
+simulation. A behavioral array, like the register bank of ``gv_fifo``, has a
+row for every address code, so that no read passes its end. The rows from
+the depth up are never written, and synthesis drops them. The sizes below are
+at 381 bits with 13-bit windows and batches of 256.
 
 .. list-table::
    :header-rows: 1
@@ -330,7 +392,7 @@ of 256.
      - one write and one read each
    * - gv_padd
      - operand store, sum store, slot state
-     - 768 x 1,171 bits, 768 x 381 bits, six small RAMs of 58 entries
+     - 768 x 1,178 bits, 768 x 381 bits, six small RAMs of 58 entries
      - one write and one read each
    * - gv_reduce
      - bucket memory
