@@ -258,10 +258,10 @@ metadata into its slot context, where it stays until the result leaves.
   code in which data bit ``j`` takes the ``j``-th code position that is not a
   power of two, and an overall parity bit on top. The op generates the code,
   and the word moves into the slot context with its check bits as read.
-- The word is checked at every read of the operand store, and decoded where
-  the result leaves. One flipped bit is corrected for the routing, so the
-  bucket write or pair result goes where the scheduler expects it and the
-  pass ends.
+- The word is checked at every read of the operand store, and decoded in a
+  stage of its own before the result leaves. One flipped bit is corrected for
+  the routing, so the bucket write or pair result goes where the scheduler
+  expects it and the pass ends.
 - Every error, corrected or not, asserts ``win_fail_o`` for one cycle, which
   marks the window failed, and the window is rerun from the checkpoint.
 - Slot handles (batch, slot, context), issue steps and multiplier tags carry

@@ -88,21 +88,21 @@ module gv_finv_down
   logic [FE-1:0] shared_q;
 
   logic fetch_cap, fetch_push;
-  a_source_e fetch_a;
-  b_source_e fetch_b;
-  back_tag_t fetch_tag;
+  a_source_e                         fetch_a;
+  b_source_e                         fetch_b;
+  back_tag_t                         fetch_tag;
 
-  logic pop;
-  logic slot_inner;  // slot has a lane predecessor
+  logic                              pop;
+  logic                              slot_inner;  // slot has a lane predecessor
 
   // Indexed reads go through views with an entry for every code of the
   // index, so that none passes the end. The padding reads zero.
-  logic [LANE_ROWS-1:0]         node_ready_view;
-  logic [LANE_ROWS-1:0]         lane_busy_view;
-  logic [ CTX_ROWS-1:0][FE-1:0] pre_view;
-  logic [ CTX_ROWS-1:0][FE-1:0] den_view;
-  logic [          FE-1:0]      pre_rdata;
-  logic [          FE-1:0]      den_rdata;
+  logic      [LANE_ROWS-1:0]         node_ready_view;
+  logic      [LANE_ROWS-1:0]         lane_busy_view;
+  logic      [ CTX_ROWS-1:0][FE-1:0] pre_view;
+  logic      [ CTX_ROWS-1:0][FE-1:0] den_view;
+  logic      [       FE-1:0]         pre_rdata;
+  logic      [       FE-1:0]         den_rdata;
 
   always_comb begin
     node_ready_view = '0;

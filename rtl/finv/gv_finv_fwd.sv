@@ -164,14 +164,14 @@ module gv_finv_fwd
   logic [QUEUE_COUNT_BITS-1:0] queue_count;
   logic queue_room, seq_go, seq_leave, seq_first;
   logic s1_valid_q, s1_first_q;
-  fwd_tag_t s1_tag_q;
+  fwd_tag_t                                      s1_tag_q;
 
   // Indexed reads go through views with an entry for every code of the
   // index, so that none passes the end. The padding reads zero.
-  logic [ CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] written_view;
-  logic [ CTX_ROWS-1:0]                      closed_view;
-  logic [ CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] count_view;
-  logic [LANE_ROWS-1:0]                      lane_ready_view;
+  logic     [ CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] written_view;
+  logic     [ CTX_ROWS-1:0]                      closed_view;
+  logic     [ CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] count_view;
+  logic     [LANE_ROWS-1:0]                      lane_ready_view;
 
   always_comb begin
     written_view = '0;

@@ -82,7 +82,7 @@ module gv_finv_up
   // index, so that none passes the end. The padding reads zero.
   logic [LANE_ROWS-1:0]         ready_view;
   logic [ CTX_ROWS-1:0][FE-1:0] pre_view;
-  logic [          FE-1:0]      pre_rdata;
+  logic [       FE-1:0]         pre_rdata;
 
   always_comb begin
     ready_view = '0;

@@ -241,12 +241,12 @@ module gv_padd
   );
 
   // CONTEXTS
-  logic                        inv_fire;
-  logic                        ctx_available;
-  logic         [CTX_BITS-1:0] ctx_new;
-  logic                        ctx_all_free;
-  logic                        out_fire;
-  sealed_handle_t              out_handle_q;
+  logic                          inv_fire;
+  logic                          ctx_available;
+  logic           [CTX_BITS-1:0] ctx_new;
+  logic                          ctx_all_free;
+  logic                          out_fire;
+  sealed_handle_t                out_handle_q;
 
   assign inv_ready_o = live_q && !flush_i && ctx_available;
   assign inv_fire = inv_valid_i && inv_ready_o;
@@ -416,7 +416,7 @@ module gv_padd
     if (ready_avail) begin
       pick = ready_head;
     end else begin
-      pick.step = STEP_OPEN;
+      pick.step   = STEP_OPEN;
       pick.handle = start_head.handle;
       pick.parity = ^{STEP_OPEN, start_head.handle};
     end
@@ -495,7 +495,7 @@ module gv_padd
       end
     endcase
     s1_tag.parity = ^{s1_tag.product, s1_tag.handle};
-    req_ctrl.tag = FMUL_TAG_BITS'(s1_tag);
+    req_ctrl.tag  = FMUL_TAG_BITS'(s1_tag);
   end
 
   assign mul_req_valid_o = s1_valid_q && !flush_i;
@@ -570,6 +570,9 @@ module gv_padd
   logic                                    out_go;
   logic                                    out_valid_q;
   sealed_handle_t                          out_head;
+  logic                                    read_valid_q;  // head words read, routing decoded
+  sealed_handle_t                          read_handle_q;
+  slot_info_t                              out_route_q;
   logic                                    to_pair;
   logic           [$clog2(CONTEXTS+1)-1:0] out_count;
 
@@ -589,33 +592,47 @@ module gv_padd
       .count_o    (out_count)
   );
 
-  assign out_go = live_q && !flush_i && out_avail && (!out_valid_q || out_fire);
+  // The metadata is decoded in a cycle of its own, so the ports see
+  // registered routing. The x3 and y3 words hold at the RAM outputs until
+  // the result leaves, because the next read waits for it. This limits the
+  // stage to one result in two cycles, above the adder's rate of one in
+  // three.
+  assign out_go = live_q && !flush_i && out_avail && !read_valid_q && (!out_valid_q || out_fire);
   assign out_x3_re = out_go;
   assign out_raddr = out_head.handle.ctx;
+  assign out_info = info_decode(out_info_rd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      out_handle_q <= '0;
+      read_valid_q  <= 1'b0;
+      read_handle_q <= '0;
+      out_valid_q   <= 1'b0;
+      out_handle_q  <= '0;
+      out_route_q   <= '0;
     end else if (flush_i) begin
-      out_valid_q <= 1'b0;
-    end else if (out_go) begin
-      out_valid_q  <= 1'b1;
-      out_handle_q <= out_head;
-    end else if (out_fire) begin
-      out_valid_q <= 1'b0;
+      read_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else begin
+      read_valid_q <= out_go;
+      if (out_go) read_handle_q <= out_head;
+      if (read_valid_q) begin
+        out_valid_q  <= 1'b1;
+        out_handle_q <= read_handle_q;
+        out_route_q  <= out_info.info;
+      end else if (out_fire) begin
+        out_valid_q <= 1'b0;
+      end
     end
   end
 
-  assign out_info = info_decode(out_info_rd);
-  assign to_pair = is_pair(out_info.info.kind);
+  assign to_pair = is_pair(out_route_q.kind);
   assign bwr_valid_o = out_valid_q && !flush_i && !to_pair;
-  assign bwr_bucket_o = out_info.info.bucket;
+  assign bwr_bucket_o = out_route_q.bucket;
   assign bwr_x_o = out_x3_rd;
   assign bwr_y_o = out_y3_rd;
   assign pair_valid_o = out_valid_q && !flush_i && to_pair;
-  assign pair_meta_o.bucket = out_info.info.bucket;
-  assign pair_meta_o.entry = out_info.info.entry;
+  assign pair_meta_o.bucket = out_route_q.bucket;
+  assign pair_meta_o.entry = out_route_q.entry;
   assign pair_x_o = out_x3_rd;
   assign pair_y_o = out_y3_rd;
   assign out_fire = (bwr_valid_o && bwr_ready_i) || (pair_valid_o && pair_ready_i);
@@ -654,7 +671,9 @@ module gv_padd
   logic fail_q;
 
   assign meta_read = mul_fire && ((s1_work_q.step == STEP_OPEN) || (s1_work_q.step == STEP_Y3));
-  assign meta_error = (meta_read && info_error(operand_rd.meta)) || (out_fire && out_info.error);
+  assign meta_error = (meta_read && info_error(
+      operand_rd.meta
+  )) || (read_valid_q && out_info.error);
   assign handle_error = (ready_take && (^ready_head)) || (start_take && (^start_head)) ||
                         (mul_fire && (^s1_work_q)) || (res_take && (^res_tag)) ||
                         (out_go && (^out_head)) || (out_fire && (^out_handle_q));
@@ -750,7 +769,7 @@ module gv_padd
   int contexts_out;
 
   assign contexts_live = $countones(ctx_live_q);
-  assign contexts_out  = int'(out_count) + int'(out_valid_q);
+  assign contexts_out  = int'(out_count) + int'(read_valid_q) + int'(out_valid_q);
 
   `GV_ASSERT(padd_contexts_inner, (contexts_live - contexts_out) <= INNER_BOUND, clk_i,
              rst_ni && !flush_i)
@@ -762,6 +781,6 @@ module gv_padd
   `GV_COVER(padd_doubling, mul_fire && (s1_tag.product == PROD_T))
   `GV_COVER(padd_out_stall, out_valid_q && !out_fire)
   `GV_COVER(padd_batch_free, batch_free_valid_o)
-  `GV_COVER(padd_meta_corrected, out_fire && out_info.error && !out_info.uncorrectable)
+  `GV_COVER(padd_meta_corrected, read_valid_q && out_info.error && !out_info.uncorrectable)
 
 endmodule
