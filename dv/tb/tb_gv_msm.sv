@@ -1314,22 +1314,23 @@ module tb_gv_msm;
   // +padd_upset=SEQ,PASS,NTH,BIT[/SEQ,PASS,NTH,BIT ..] flips bit BIT of the metadata word (entry,
   // bucket, kind, then check bits, from bit 0) that the NTH operand write of pass PASS of job SEQ
   // puts into the adder's operand store. The bit flips at the falling edge after the write.
-  localparam int PADD_ROW_BITS = 3 * FE + gv_padd_pkg::INFO_WORD_BITS;
+  localparam int INFO_WORD_BITS = gv_padd_pkg::INFO_WORD_BITS;
+  localparam int PADD_ROW_BITS = 3 * FE + INFO_WORD_BITS;
 
   initial begin : padd_upset_engine
-    string spec;
+    string spec, piece;
     int upset_seq[$], upset_pass[$], upset_nth[$], upset_bit[$];
     int fields[4];
-    int start, count, row;
+    int read, start, count, row;
     logic [PADD_ROW_BITS-1:0] word;
 
     if ($value$plusargs("padd_upset=%s", spec)) begin
       start = 0;
       for (int i = 0; i <= spec.len(); i++) begin
         if (i == spec.len() || spec[i] == "/") begin
-          if ($sscanf(spec.substr(start, i - 1), "%d,%d,%d,%d", fields[0], fields[1], fields[2],
-                      fields[3]) != 4 || fields[3] < 0 ||
-              fields[3] >= gv_padd_pkg::INFO_WORD_BITS)
+          piece = spec.substr(start, i - 1);
+          read  = $sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]);
+          if (read != 4 || fields[2] < 1 || fields[3] < 0 || fields[3] >= INFO_WORD_BITS)
             finish_test($sformatf("bad +padd_upset=%s", spec));
           upset_seq.push_back(fields[0]);
           upset_pass.push_back(fields[1]);
@@ -1343,14 +1344,14 @@ module tb_gv_msm;
         forever begin
           @(negedge clk);
           if (current_seq != upset_seq[k] || job_pass != upset_pass[k]) count = 0;
-          else if (dut.u_padd.u_operand_ram.we_i) count++;
+          else if (u_harness.dut.u_padd.u_operand_ram.we_i) count++;
           if (count == upset_nth[k]) break;
         end
-        row = int'(dut.u_padd.u_operand_ram.waddr_i);
+        row = int'(u_harness.dut.u_padd.u_operand_ram.waddr_i);
         @(negedge clk);
-        word = dut.u_padd.u_operand_ram.mem[row];
+        word = u_harness.dut.u_padd.u_operand_ram.mem[row];
         word[3*FE+upset_bit[k]] = ~word[3*FE+upset_bit[k]];
-        dut.u_padd.u_operand_ram.mem[row] = word;
+        u_harness.dut.u_padd.u_operand_ram.mem[row] = word;
         job_upset[current_seq] = 1'b1;
         pass_upset = 1'b1;
         $display("UPSET job=%0d pass=%0d cycle=%0d adder metadata row=%0d bit=%0d", current_seq,
