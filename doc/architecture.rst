@@ -226,10 +226,11 @@ it.
      - sched, reduce
      - one-cycle pulse. The input is exhausted, the scheduler and collision
        store are empty, every batch is free and every bucket write has landed
-   * - ``sched_fail``, ``finv_fail``
-     - sched, finv to reduce
+   * - ``sched_fail``, ``finv_fail``, ``padd_fail``
+     - sched, finv, padd to reduce
      - one-cycle pulse that marks the pass's window failed (an impossible
-       classification, a zero at the inverter)
+       classification, a zero at the inverter, an error in the adder's
+       stored metadata, handles or tags)
 
 Collisions
 ----------
