@@ -82,7 +82,7 @@ module gv_ingest
   logic available, read_element, land_empty;
   logic [PB*AXI_DATA_BITS-1:0] land_point;
   logic [AXI_DATA_BITS-1:0] land_scalar;
-  logic land_bus_error;
+  logic land_bus_error, land_parity_error;
 
   gv_ingest_land #(
       .POINT_BEATS(PB),
@@ -101,6 +101,7 @@ module gv_ingest
       .point_o        (land_point),
       .scalar_o       (land_scalar),
       .bus_error_o    (land_bus_error),
+      .parity_error_o (land_parity_error),
       .empty_o        (land_empty)
   );
 
@@ -158,6 +159,7 @@ module gv_ingest
   logic check_bad;
   reason_e check_reason;
   logic curve_busy;
+  logic check_parity_fail, curve_parity_fail;
 
   gv_ingest_check #(
       .FIELD_BITS (FIELD_BITS),
@@ -165,26 +167,28 @@ module gv_ingest
       .P_MOD      (P_MOD),
       .R_ORDER    (R_ORDER)
   ) u_check (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush_i),
-      .pass_start_i  (pass_start_i),
-      .advance_i     (advance),
-      .in_valid_i    (read_valid_q),
-      .in_index_i    (stage1_index_q),
-      .in_last_i     (read_last_q),
-      .in_point_i    (land_point),
-      .in_scalar_i   (land_scalar),
-      .in_bus_error_i(land_bus_error),
-      .out_valid_o   (check_valid),
-      .out_meta_o    (check_meta),
-      .out_x_o       (check_x),
-      .out_y_o       (check_y),
-      .out_scalar_o  (check_scalar),
-      .out_bad_o     (check_bad),
-      .out_reason_o  (check_reason),
-      .busy_o        (check_busy),
-      .stopped_o     (check_stopped)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .pass_start_i     (pass_start_i),
+      .advance_i        (advance),
+      .in_valid_i       (read_valid_q),
+      .in_index_i       (stage1_index_q),
+      .in_last_i        (read_last_q),
+      .in_point_i       (land_point),
+      .in_scalar_i      (land_scalar),
+      .in_bus_error_i   (land_bus_error),
+      .in_parity_error_i(land_parity_error),
+      .out_valid_o      (check_valid),
+      .out_meta_o       (check_meta),
+      .out_x_o          (check_x),
+      .out_y_o          (check_y),
+      .out_scalar_o     (check_scalar),
+      .out_bad_o        (check_bad),
+      .out_reason_o     (check_reason),
+      .parity_fail_o    (check_parity_fail),
+      .busy_o           (check_busy),
+      .stopped_o        (check_stopped)
   );
 
   // ON-CURVE CHECK AND IN-ORDER RELEASE
@@ -216,6 +220,7 @@ module gv_ingest
       .bad_index_o    (bad_index_o),
       .stop_o         (curve_stop),
       .recheck_o      (curve_recheck_o),
+      .parity_fail_o  (curve_parity_fail),
       .mul_req_valid_o(mul_req_valid_o),
       .mul_req_ready_i(mul_req_ready_i),
       .mul_req_ctrl_o (mul_req_ctrl_o),
@@ -232,7 +237,8 @@ module gv_ingest
   logic unused_scalar_bits;
   assign unused_scalar_bits = ^SCALAR_BITS;
 
-  assign win_fail_o = 1'b0;
+  // A parity error fails the window, and the retry reads the group again
+  assign win_fail_o = check_parity_fail || curve_parity_fail;
   assign idle_o = fetch_idle && land_empty && !read_valid_q && !check_busy && !curve_busy;
 
   // ASSERTIONS

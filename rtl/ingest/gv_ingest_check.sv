@@ -1,4 +1,4 @@
-// Encoding, range and bus-error checks on assembled elements, in index order.
+// Encoding, range, bus-error and parity checks on assembled elements, in index order.
 module gv_ingest_check
   import gv_pkg::*;
 #(
@@ -18,6 +18,7 @@ module gv_ingest_check
     input  logic       [POINT_BEATS*AXI_DATA_BITS-1:0] in_point_i,
     input  logic       [            AXI_DATA_BITS-1:0] in_scalar_i,
     input  logic                                       in_bus_error_i,
+    input  logic                                       in_parity_error_i,
     output logic                                       out_valid_o,
     output elem_meta_t                                 out_meta_o,
     output logic       [               FIELD_BITS-1:0] out_x_o,
@@ -25,6 +26,7 @@ module gv_ingest_check
     output logic       [        SCALAR_FIELD_BITS-1:0] out_scalar_o,
     output logic                                       out_bad_o,
     output reason_e                                    out_reason_o,
+    output logic                                       parity_fail_o,
     output logic                                       busy_o,
     output logic                                       stopped_o
 );
@@ -62,12 +64,12 @@ module gv_ingest_check
   // STAGE 2: CHUNK COMPARES AND ENCODING
   logic stage2_valid_q;
   logic [INDEX_BITS-1:0] index2_q;
-  logic last2_q, infinity2_q, bus_error2_q, encoding2_q;
+  logic last2_q, infinity2_q, bus_error2_q, encoding2_q, parity2_q;
   logic [FE-1:0] x2_q, y2_q;
   logic [SCALAR_FIELD_BITS-1:0] scalar2_q;
   logic [FIELD_CHUNKS-1:0] x_lt2_q, x_eq2_q, y_lt2_q, y_eq2_q;
   logic [SCALAR_CHUNKS-1:0] k_lt2_q, k_eq2_q;
-  logic stopped_q;
+  logic stopped_q, suspect_q;
   logic found_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,6 +88,7 @@ module gv_ingest_check
       last2_q <= in_last_i;
       infinity2_q <= flag_i;
       bus_error2_q <= in_bus_error_i;
+      parity2_q <= in_parity_error_i;
       encoding2_q <= flag_c || flag_s || y_flags || pad_nonzero ||
           (flag_i && ((x_value != '0) || (y_value != '0)));
       x2_q <= x_container[FE-1:0];
@@ -131,9 +134,19 @@ module gv_ingest_check
     else reason2 = RSN_NONE;
   end
 
+  // SUSPECT ELEMENTS
+  // From an element with a landing parity error to the end of the pass,
+  // every element goes on as the point at infinity with no verdict. Its
+  // data cannot be trusted, and a later bad element may hide a lower one, so
+  // the window is failed and the retry reads and checks them all again.
+  logic quiet2, parity_take;
+
+  assign quiet2 = parity2_q || suspect_q;
+  assign parity_take = advance_i && stage2_valid_q && parity2_q && !stopped_q && !flush_i;
+
   logic stage3_valid_q;
 
-  assign found_bad = advance_i && stage2_valid_q && bad2 && !stopped_q && !flush_i;
+  assign found_bad = advance_i && stage2_valid_q && bad2 && !quiet2 && !stopped_q && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,10 +160,10 @@ module gv_ingest_check
 
   always_ff @(posedge clk_i) begin
     if (advance_i && stage2_valid_q) begin
-      out_bad_o <= bad2;
-      out_reason_o <= reason2;
+      out_bad_o <= bad2 && !quiet2;
+      out_reason_o <= quiet2 ? RSN_NONE : reason2;
       out_meta_o.index <= index2_q;
-      out_meta_o.infinity <= infinity2_q;
+      out_meta_o.infinity <= infinity2_q || quiet2;
       out_meta_o.last <= last2_q;
       out_x_o <= x2_q;
       out_y_o <= y2_q;
@@ -173,6 +186,19 @@ module gv_ingest_check
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      suspect_q <= 1'b0;
+      parity_fail_o <= 1'b0;
+    end else if (flush_i || pass_start_i) begin
+      suspect_q <= 1'b0;
+      parity_fail_o <= 1'b0;
+    end else begin
+      if (parity_take) suspect_q <= 1'b1;
+      parity_fail_o <= parity_take;
+    end
+  end
+
   assign stopped_o = stopped_q;
   assign busy_o = stage2_valid_q || stage3_valid_q;
 
@@ -181,5 +207,7 @@ module gv_ingest_check
   `GV_ASSERT(check_bad_last, (stopped_q && out_valid_o) |-> out_bad_o)
   `GV_ASSERT(check_stop_on_bad, (out_valid_o && out_bad_o) |-> stopped_q)
   `GV_ASSERT(check_reason_known, out_valid_o |-> !$isunknown(out_reason_o))
+  `GV_ASSERT(check_suspect_quiet, (out_valid_o && suspect_q) |-> !out_bad_o)
+  `GV_ASSERT(check_suspect_no_stop, suspect_q |-> !found_bad)
 
 endmodule

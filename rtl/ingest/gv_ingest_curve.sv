@@ -29,6 +29,7 @@ module gv_ingest_curve
     output logic       [       INDEX_BITS-1:0] bad_index_o,
     output logic                               stop_o,
     output logic                               recheck_o,
+    output logic                               parity_fail_o,
     output logic                               mul_req_valid_o,
     input  logic                               mul_req_ready_i,
     output fmul_ctrl_t                         mul_req_ctrl_o,
@@ -51,11 +52,14 @@ module gv_ingest_curve
   // depth keeps one element in flight for every four cycles.
   localparam int ENTRIES = (2 * MUL_LATENCY + 16) / 4;
   localparam int HOLD_BITS = $clog2(ENTRIES);
+  localparam int ENTRY_CODES = 1 << HOLD_BITS;  // flag vectors, entries past ENTRIES stay clear
   localparam int HOLD_COUNT_BITS = $clog2(ENTRIES + 1);
   localparam int INFLIGHT_BITS = $clog2(2 * ENTRIES + 3);
   localparam int CHUNK = 64;
   localparam int CHUNKS = (FE + CHUNK - 1) / CHUNK;
-  localparam int ELEM_BITS = $bits(elem_meta_t) + SCALAR_FIELD_BITS + 2 * FE;
+  localparam int ELEM_BITS = 1 + SCALAR_FIELD_BITS + 2 * FE;  // infinity, scalar, y, x
+  localparam int PARITY_WORD_BITS = 64;
+  localparam int PARITY_BITS = (ELEM_BITS + PARITY_WORD_BITS - 1) / PARITY_WORD_BITS;
 
   typedef logic [HOLD_BITS-1:0] entry_t;
   typedef logic [HOLD_COUNT_BITS-1:0] count_t;
@@ -76,9 +80,19 @@ module gv_ingest_curve
     return (entry == entry_t'(ENTRIES - 1)) ? '0 : entry + 1'b1;
   endfunction
 
+  function automatic logic [PARITY_BITS-1:0] word_parity(input logic [ELEM_BITS-1:0] data);
+    logic [PARITY_BITS*PARITY_WORD_BITS-1:0] wide;
+    logic [PARITY_BITS-1:0] parity;
+    wide = (PARITY_BITS * PARITY_WORD_BITS)'(data);
+    for (int word = 0; word < PARITY_BITS; word++) begin
+      parity[word] = ^wide[word*PARITY_WORD_BITS+:PARITY_WORD_BITS];
+    end
+    return parity;
+  endfunction
+
   // ENTRY STATE
-  logic [ENTRIES-1:0] used_q, done_q, bad_q, rechecked_q;
-  reason_e reason_q[ENTRIES];
+  logic [ENTRY_CODES-1:0] used_q, done_q, bad_q, rechecked_q, last_q;
+  reason_e reason_q[ENTRY_CODES];
   entry_t tail_q, head_q;
   count_t count_q;
   logic [INDEX_BITS-1:0] head_index_q;
@@ -103,6 +117,7 @@ module gv_ingest_curve
       done_q <= '0;
       bad_q <= '0;
       rechecked_q <= '0;
+      last_q <= '0;
       tail_q <= '0;
       head_q <= '0;
       count_q <= '0;
@@ -111,6 +126,7 @@ module gv_ingest_curve
       done_q <= '0;
       bad_q <= '0;
       rechecked_q <= '0;
+      last_q <= '0;
       tail_q <= '0;
       head_q <= '0;
       count_q <= '0;
@@ -120,6 +136,7 @@ module gv_ingest_curve
         done_q[tail_q] <= !need_check;
         bad_q[tail_q] <= in_bad_i;
         rechecked_q[tail_q] <= 1'b0;
+        last_q[tail_q] <= in_meta_i.last;
         tail_q <= next_entry(tail_q);
       end
 
@@ -144,13 +161,20 @@ module gv_ingest_curve
   end
 
   // ELEMENT AND OPERAND STORAGE
-  logic [ELEM_BITS-1:0] elem_rdata;
+  // The element RAM holds checked data until its release, so it carries word
+  // parity in a side RAM. Index and last come from flops and counters, so an
+  // upset in the RAM can fail the window but never end the pass early or
+  // late.
+  logic [ELEM_BITS-1:0] elem_wdata, elem_rdata;
+  logic [PARITY_BITS-1:0] elem_parity;
   logic [2*FE-1:0] operand_rdata;
   logic [FE-1:0] x2_rdata, y2_rdata;
   logic select_valid;
   entry_t select_entry;
   curve_tag_t res_tag;
   logic res_take;
+
+  assign elem_wdata = {in_meta_i.infinity, in_scalar_i, in_y_i, in_x_i};
 
   gv_ram_1r1w #(
       .WIDTH(ELEM_BITS),
@@ -159,10 +183,23 @@ module gv_ingest_curve
       .clk_i  (clk_i),
       .we_i   (accept),
       .waddr_i(tail_q),
-      .wdata_i({in_meta_i, in_scalar_i, in_y_i, in_x_i}),
+      .wdata_i(elem_wdata),
       .re_i   (release_head),
       .raddr_i(head_q),
       .rdata_o(elem_rdata)
+  );
+
+  gv_ram_1r1w #(
+      .WIDTH(PARITY_BITS),
+      .DEPTH(ENTRIES)
+  ) u_elem_parity_ram (
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(tail_q),
+      .wdata_i(word_parity(elem_wdata)),
+      .re_i   (release_head),
+      .raddr_i(head_q),
+      .rdata_o(elem_parity)
   );
 
   gv_ram_1r1w #(
@@ -437,23 +474,41 @@ module gv_ingest_curve
   assign stop_o = curve_bad_q || reported_q;
 
   // OUTPUT
-  logic out_valid_q;
+  logic out_valid_q, out_fresh_q, out_last_q;
+  logic [INDEX_BITS-1:0] out_meta_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_fresh_q <= 1'b0;
+      out_last_q <= 1'b0;
+      out_meta_index_q <= '0;
+      parity_fail_o <= 1'b0;
     end else if (flush_i) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= release_head;
+      out_valid_q   <= 1'b0;
+      out_fresh_q   <= 1'b0;
+      parity_fail_o <= 1'b0;
+    end else begin
+      if (out_free) out_valid_q <= release_head;
+      out_fresh_q   <= release_head;
+      parity_fail_o <= out_fresh_q && (word_parity(elem_rdata) != elem_parity);
+      if (release_head) begin
+        out_meta_index_q <= head_index_q;
+        out_last_q <= last_q[head_q];
+      end
     end
   end
 
   assign out_valid_o = out_valid_q;
-  assign {out_meta_o, out_scalar_o, out_y_o, out_x_o} = elem_rdata;
+  assign {out_meta_o.infinity, out_scalar_o, out_y_o, out_x_o} = elem_rdata;
+  assign out_meta_o.index = out_meta_index_q;
+  assign out_meta_o.last = out_last_q;
 
   assign busy_o = (count_q != '0) || (inflight_q != '0) || stage_valid_q || req_valid_q ||
-      out_valid_q || zero_valid_q;
+      out_valid_q || out_fresh_q || parity_fail_o || zero_valid_q;
+
+  logic unused_in_index;
+  assign unused_in_index = ^in_meta_i.index;
 
   // ASSERTIONS
   logic [INDEX_BITS-1:0] out_index_q;
@@ -489,6 +544,10 @@ module gv_ingest_curve
   `GV_ASSERT(curve_one_recheck, recheck_push |-> !rechecked_q[verdict_entry])
   `GV_ASSERT(curve_bad_done, (bad_q & ~done_q) == '0)
   `GV_ASSERT(curve_count_bound, count_q <= count_t'(ENTRIES))
+  `GV_ASSERT(curve_in_index, accept |-> (in_meta_i.index == head_index_q + INDEX_BITS'(count_q)))
+  `GV_ASSERT(curve_entry_range, (head_q < entry_t'(ENTRIES)) && (tail_q < entry_t'(ENTRIES)))
+  `GV_ASSERT(curve_verdict_range, zero_valid_q |-> (zero_entry_q < entry_t'(ENTRIES)))
+  `GV_ASSERT(curve_spare_clear, (used_q >> ENTRIES) == '0)
   `GV_ASSERT(curve_inflight_bound, inflight_q <= INFLIGHT_BITS'(2 * ENTRIES + 2))
   `GV_ASSERT(curve_single_report, bad_valid_o |=> !bad_valid_o)
   `GV_ASSERT(curve_nothing_after_report, reported_q |-> !release_head)

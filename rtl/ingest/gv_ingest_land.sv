@@ -1,4 +1,4 @@
-// Landing storage for scalar and point beats, one slot per element.
+// Landing storage for scalar and point beats, one slot per element, with word parity.
 module gv_ingest_land
   import gv_pkg::*;
 #(
@@ -20,6 +20,7 @@ module gv_ingest_land
     output logic     [POINT_BEATS*AXI_DATA_BITS-1:0] point_o,
     output logic     [            AXI_DATA_BITS-1:0] scalar_o,
     output logic                                     bus_error_o,
+    output logic                                     parity_error_o,
     output logic                                     empty_o
 );
 
@@ -27,12 +28,33 @@ module gv_ingest_land
 
   localparam int SLOT_ADDR_BITS = $clog2(SLOTS);
   localparam int BANK_BITS = (POINT_BEATS > 1) ? $clog2(POINT_BEATS) : 1;
+  localparam int BANKS = 1 + POINT_BEATS;  // scalar bank first
+  localparam int PARITY_WORD_BITS = 64;
+  localparam int PARITY_BITS = AXI_DATA_BITS / PARITY_WORD_BITS;
 
   typedef logic [SLOT_ADDR_BITS-1:0] slot_t;
   typedef logic [LAND_COUNT_BITS-1:0] count_t;
 
+  // Side word of each stored beat. The bus error flag is folded into the
+  // parity of word 0, so a flipped flag reads as a parity error and never as
+  // a bus error.
+  typedef struct packed {
+    logic                   bus_error;
+    logic [PARITY_BITS-1:0] parity;
+  } side_t;
+
   function automatic slot_t next_slot(input slot_t slot);
     return (slot == slot_t'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [PARITY_BITS-1:0] word_parity(input logic [AXI_DATA_BITS-1:0] data,
+                                                         input logic bus_error);
+    logic [PARITY_BITS-1:0] parity;
+    for (int word = 0; word < PARITY_BITS; word++) begin
+      parity[word] = ^data[word*PARITY_WORD_BITS+:PARITY_WORD_BITS];
+    end
+    parity[0] = parity[0] ^ bus_error;
+    return parity;
   endfunction
 
   // OCCUPANCY
@@ -91,18 +113,45 @@ module gv_ingest_land
   // One scalar RAM and one RAM per point beat, each with one slot per
   // element. Every RAM takes at most one beat write and one element read per
   // cycle, so beats land in every cycle while a whole element is read at
-  // once.
+  // once. The side words sit in RAMs of their own beside the data, because
+  // five more bits would add a whole column of tiles to every data RAM.
+  side_t write_side;
+  logic [BANKS-1:0] bank_write;
+  logic [BANKS-1:0][AXI_DATA_BITS-1:0] read_data;
+  side_t [BANKS-1:0] read_side;
+
+  assign write_side.bus_error = beat_error;
+  assign write_side.parity = word_parity(beat_i.data, beat_error);
+
+  assign bank_write[0] = scalar_write;
+  for (genvar bank = 0; bank < POINT_BEATS; bank++) begin : g_point_write
+    assign bank_write[1+bank] = point_write && (point_bank_q == BANK_BITS'(bank));
+  end
+
   gv_ram_1r1w #(
       .WIDTH(AXI_DATA_BITS),
       .DEPTH(SLOTS)
   ) u_scalar_ram (
       .clk_i  (clk_i),
-      .we_i   (scalar_write),
+      .we_i   (bank_write[0]),
       .waddr_i(scalar_slot_q),
       .wdata_i(beat_i.data),
       .re_i   (read_i),
       .raddr_i(read_slot_q),
-      .rdata_o(scalar_o)
+      .rdata_o(read_data[0])
+  );
+
+  gv_ram_1r1w #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(SLOTS)
+  ) u_scalar_side_ram (
+      .clk_i  (clk_i),
+      .we_i   (bank_write[0]),
+      .waddr_i(scalar_slot_q),
+      .wdata_i(write_side),
+      .re_i   (read_i),
+      .raddr_i(read_slot_q),
+      .rdata_o(read_side[0])
   );
 
   for (genvar bank = 0; bank < POINT_BEATS; bank++) begin : g_point_bank
@@ -111,28 +160,44 @@ module gv_ingest_land
         .DEPTH(SLOTS)
     ) u_point_ram (
         .clk_i  (clk_i),
-        .we_i   (point_write && (point_bank_q == BANK_BITS'(bank))),
+        .we_i   (bank_write[1+bank]),
         .waddr_i(point_slot_q),
         .wdata_i(beat_i.data),
         .re_i   (read_i),
         .raddr_i(read_slot_q),
-        .rdata_o(point_o[bank*AXI_DATA_BITS+:AXI_DATA_BITS])
+        .rdata_o(read_data[1+bank])
     );
+
+    gv_ram_1r1w #(
+        .WIDTH($bits(side_t)),
+        .DEPTH(SLOTS)
+    ) u_point_side_ram (
+        .clk_i  (clk_i),
+        .we_i   (bank_write[1+bank]),
+        .waddr_i(point_slot_q),
+        .wdata_i(write_side),
+        .re_i   (read_i),
+        .raddr_i(read_slot_q),
+        .rdata_o(read_side[1+bank])
+    );
+
+    assign point_o[bank*AXI_DATA_BITS+:AXI_DATA_BITS] = read_data[1+bank];
   end
 
-  // BUS ERROR FLAGS
-  // The flags sit in flops beside the RAMs, because one more bit would add a
-  // whole column of macros to every landing RAM.
-  logic [SLOTS-1:0] scalar_error_q, point_error_q;
+  assign scalar_o = read_data[0];
 
-  always_ff @(posedge clk_i) begin
-    if (scalar_write) scalar_error_q[scalar_slot_q] <= beat_error;
-    if (point_write) begin
-      point_error_q[point_slot_q] <= beat_error ||
-          ((point_bank_q != '0) && point_error_q[point_slot_q]);
-    end
-    if (read_i) bus_error_o <= scalar_error_q[read_slot_q] || point_error_q[read_slot_q];
+  // READ CHECKS
+  logic [BANKS-1:0] bank_error, bank_parity_error;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_read_check
+    assign bank_error[bank] = read_side[bank].bus_error;
+    assign bank_parity_error[bank] = word_parity(
+        read_data[bank], read_side[bank].bus_error
+    ) != read_side[bank].parity;
   end
+
+  assign bus_error_o = |bank_error;
+  assign parity_error_o = |bank_parity_error;
 
   logic unused_beat;
   assign unused_beat = beat_i.last;
@@ -143,6 +208,9 @@ module gv_ingest_land
   `GV_ASSERT(land_scalar_reserved, scalar_write |-> (scalar_landed_q < reserved_q))
   `GV_ASSERT(land_point_reserved, point_write |-> (point_landed_q < reserved_q))
   `GV_ASSERT(land_read_landed, read_i |-> available_o)
+  `GV_ASSERT(
+      land_slot_range,
+      (scalar_slot_q < slot_t'(SLOTS)) && (point_slot_q < slot_t'(SLOTS)) && (read_slot_q < slot_t'(SLOTS)))
   `GV_ASSERT(land_beat_id, beat_valid_i |-> (beat_i.id inside {ID_SCALAR, ID_POINT}))
   `GV_ASSERT_KNOWN(land_beat_known, beat_valid_i)
 
