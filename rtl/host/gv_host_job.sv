@@ -311,8 +311,9 @@ module gv_host_job
                   status_q <= ST_PERM_FAULT;
                   state_q  <= JOB_DRAIN;
                 end else begin
+                  // A retried first pass checks the curve again, because a
+                  // landing parity error leaves later elements unchecked.
                   retry_q <= 1'b1;
-                  check_curve_q <= 1'b0;
                   retries_q <= retries_q + 1'b1;
                   retry_evt_q <= 1'b1;
                   state_q <= JOB_PASS_WAIT;
