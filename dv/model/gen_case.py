@@ -9,6 +9,8 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   watchdog CYCLES                       cycle limit of the whole run (decimal)
   mem LATENCY BP_PERCENT REORDER SEED   memory model behaviour (decimal)
   memerr LO HI RESP                     beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR)
+                                        (with "exact_arrays", every byte of a job's point and
+                                        scalar regions outside its arrays answers DECERR)
   beat ADDR DATA                        memory image, loaded when the line is read
   phase LOG2 DRING CRING RESET ABORT    ring of the next run; RESET and ABORT are cycles after
                                         the run's first tail write (decimal, 0 for none)
@@ -25,7 +27,11 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   rate SEQ MIN                          least accumulation rate of its passes after the first
   upset SEQ PASS MUL FROM MODE N BUCKET CLIENT BIT0 BIT1
                                         one upset in pass PASS of job SEQ, retries counted as
-                                        passes; MUL 1 for a multiplier result, 0 for a bucket entry;
+                                        passes; MUL 1 for a multiplier result, 0 for a bucket entry,
+                                        2 for a fetch RAM word (BUCKET 0 the scalar landing RAM, 1
+                                        the first point beat RAM, 2 the on-curve hold buffer's
+                                        element RAM, N the N-th write of that RAM in the pass,
+                                        MODE 0 only);
                                         FROM 0 counts from the pass's first read, 1 from accum_done,
                                         2 from the upset listed before it, whose bucket it takes
                                         and which it must meet before accum_done (MODE 1 only);
@@ -67,6 +73,8 @@ STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTE
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
 ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
+UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2}
+LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
 
@@ -208,6 +216,12 @@ class CaseWriter:
     def bus_error(self, lo, size):
         return any(elo < lo + size and lo < ehi for elo, ehi, _ in self.error_ranges)
 
+    def map_exactly(self, region, base, size):
+        """Leaves only the array mapped in its job's region, so that any read past it gets DECERR."""
+        if base > region:
+            self.emit("memerr", f"{region:x}", f"{base:x}", RESP_CODES["DECERR"])
+        self.emit("memerr", f"{base + size:x}", f"{region + JOB_STRIDE:x}", RESP_CODES["DECERR"])
+
     def resolve_errors(self, jobs_by_phase):
         for err in self.case.get("memory", {}).get("errors", []):
             region = err["region"]
@@ -265,7 +279,12 @@ class CaseWriter:
 
     def write_upsets(self, seq, job, passes):
         for upset in job.get("upsets", []):
-            mul = upset["target"] == "mul"
+            target = UPSET_TARGETS[upset["target"]]
+            if target == 2:
+                # The N-th write of a landing RAM in a pass holds element N - 1
+                self.emit("upset", seq, upset["pass"], target, 0, 0, upset["element"] + 1,
+                          LANDING_RAMS[upset["ram"]], -1, upset["bits"][0], -1)
+                continue
             by_cycle = "cycle" in upset
             bucket = upset.get("bucket", -1)
             if bucket == "auto":
@@ -276,7 +295,7 @@ class CaseWriter:
             origin = UPSET_ORIGINS[upset.get("from", "read")]
             if origin == 2 and not by_cycle:
                 raise ValueError("an upset that follows another needs a cycle offset")
-            self.emit("upset", seq, upset["pass"], int(mul), origin,
+            self.emit("upset", seq, upset["pass"], target, origin,
                       int(by_cycle), upset["cycle"] if by_cycle else upset["nth"], bucket,
                       upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
 
@@ -288,8 +307,8 @@ class CaseWriter:
         first = job.get("first_window", 0)
         wcount = job.get("window_count", 0)
         tag = job.get("tag", rng.getrandbits(64) | 1)
-        point_base = POINT_REGION + JOB_STRIDE * seq
-        scalar_base = SCALAR_REGION + JOB_STRIDE * seq
+        point_base = POINT_REGION + JOB_STRIDE * seq + job.get("point_offset", 0)
+        scalar_base = SCALAR_REGION + JOB_STRIDE * seq + job.get("scalar_offset", 0)
 
         # ELEMENTS
         if "data_of" in job:
@@ -336,6 +355,9 @@ class CaseWriter:
                 scalar_image += eng.encode_scalar(scalars[i])
         self.emit_beats(point_base, bytes(point_image))
         self.emit_beats(scalar_base, bytes(scalar_image))
+        if self.case.get("memory", {}).get("exact_arrays", False):
+            self.map_exactly(POINT_REGION + JOB_STRIDE * seq, point_base, len(point_image))
+            self.map_exactly(SCALAR_REGION + JOB_STRIDE * seq, scalar_base, len(scalar_image))
 
         # EXPECTED OUTCOME
         passes = []

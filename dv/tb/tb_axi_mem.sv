@@ -42,7 +42,7 @@ module tb_axi_mem
 );
 
   localparam int B_LATENCY = 8;
-  localparam int MAX_ERRORS = 16;
+  localparam int MAX_ERRORS = 64;
 
   typedef struct {
     logic [AXI_ID_BITS-1:0]   id;
@@ -107,6 +107,8 @@ module tb_axi_mem
       error_hi[error_count]   = hi;
       error_resp[error_count] = resp;
       error_count++;
+    end else begin
+      protocol_error($sformatf("more than %0d error ranges", MAX_ERRORS));
     end
   endfunction
 

@@ -469,6 +469,7 @@ module tb_gv_msm;
     int               seq;
     int               pass;
     bit               mul;             // multiplier result, else bucket entry
+    bit               landing;         // fetch RAM word, bucket 0 scalar, 1 point beat 0, 2 hold
     bit               from_accum;      // counted from accum_done, else from the pass's first read
     bit               follows;         // N cycles after the upset listed before it, on its bucket
     bit               by_cycle;        // N is a cycle offset, else the N-th write or result
@@ -536,7 +537,44 @@ module tb_gv_msm;
       if (!rst_n) continue;
       for (int i = 0; i < upsets.size(); i++) begin
         if (!upset_live(i)) continue;
-        if (!upsets[i].mul) begin
+        if (upsets[i].landing) begin
+          // Flip the word one cycle after its write lands, before it can be read out.
+          automatic bit written;
+          automatic int slot;
+          case (upsets[i].bucket)
+            0: begin
+              written = dut.u_ingest.u_land.u_scalar_ram.we_i;
+              slot = int'(dut.u_ingest.u_land.u_scalar_ram.waddr_i);
+            end
+            1: begin
+              written = dut.u_ingest.u_land.g_point_bank[0].u_point_ram.we_i;
+              slot = int'(dut.u_ingest.u_land.g_point_bank[0].u_point_ram.waddr_i);
+            end
+            default: begin
+              written = dut.u_ingest.u_curve.u_elem_ram.we_i;
+              slot = int'(dut.u_ingest.u_curve.u_elem_ram.waddr_i);
+            end
+          endcase
+          if (!written) continue;
+          upsets[i].count++;
+          if (upsets[i].count < upsets[i].n) continue;
+          @(negedge clk);
+          case (upsets[i].bucket)
+            0:
+            dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0] =
+                ~dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0];
+            1:
+            dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0] =
+                ~dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0];
+            default:
+            dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0] =
+                ~dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0];
+          endcase
+          upset_applied(i, $sformatf(
+                        "landing ram=%0d slot=%0d bit=%0d", upsets[i].bucket, slot, upsets[i].bit0
+                        ));
+          break;
+        end else if (!upsets[i].mul) begin
           automatic int b = upsets[i].bucket;
           logic [72*BW-1:0] entry;
           if (!upsets[i].by_cycle) begin
@@ -612,7 +650,7 @@ module tb_gv_msm;
         u_mem.restart_peak();
         foreach (upsets[i]) begin
           if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
-            upsets[i].count = upsets[i].mul ? 0 : -1;
+            upsets[i].count = (upsets[i].mul || upsets[i].landing) ? 0 : -1;
         end
         reduce_close("read");
         host_event(EV_READ, current_seq, job_pass);
@@ -808,6 +846,7 @@ module tb_gv_msm;
     int bad = 0;
     int retries;
     bit result_bad = 1'b0;
+    bit refused;  // bad input as the model has it, reached after an upset
 
     for (int i = 0; i < RECORD_BEATS; i++) seen[i] = u_mem.read_beat(addr + i * BEAT_BYTES);
     status  = int'(seen[0][3:0]);
@@ -818,9 +857,10 @@ module tb_gv_msm;
         mismatch($sformatf("job %0d: an upset for pass %0d was never applied", seq, upsets[i].pass
                  ));
     if (job_outcome[seq] != OUT_EXACT) retry_mask[8*REC_RETRIES+:32] = '1;
+    refused = status == header("ST_BAD_INPUT") && status == job_status[seq];
 
-    // OK RECORD AS THE MODEL HAS IT
-    if (job_outcome[seq] == OUT_EXACT || status == 0) begin
+    // RECORD AS THE MODEL HAS IT
+    if (job_outcome[seq] == OUT_EXACT || status == 0 || refused) begin
       for (int i = 0; i < RECORD_BEATS; i++) begin
         logic [AXI_DATA_BITS-1:0] want = rec_beat[seq*RECORD_BEATS+i];
         logic [AXI_DATA_BITS-1:0] mask = '1;
@@ -839,6 +879,7 @@ module tb_gv_msm;
     if (job_outcome[seq] != OUT_EXACT) begin
       int outcome;
       if (status == 0) outcome = result_bad ? OUT_ANY : retries == 0 ? OUT_CORRECTED : OUT_RETRIED;
+      else if (refused) outcome = retries == 0 ? OUT_CORRECTED : OUT_RETRIED;
       else if (status == header("ST_PERM_FAULT")) begin
         outcome = OUT_FLAGGED;
         bad = 0;
@@ -1175,7 +1216,8 @@ module tb_gv_msm;
     upset_t upset;
     upset.seq = n[0];
     upset.pass = n[1];
-    upset.mul = n[2] != 0;
+    upset.mul = n[2] == 1;
+    upset.landing = n[2] == 2;
     upset.from_accum = n[3] == 1;
     upset.follows = n[3] == 2;
     upset.by_cycle = n[4] != 0;

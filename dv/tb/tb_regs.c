@@ -63,6 +63,7 @@ static const struct reg_entry reg_table[] = {
     {"REC_BYTES", GV_REC_BYTES},
     {"DESC_BYTES", GV_DESC_BYTES},
     {"ST_OK", GV_ST_OK},
+    {"ST_BAD_INPUT", GV_ST_BAD_INPUT},
     {"ST_PERM_FAULT", GV_ST_PERM_FAULT},
     {"REC_RETRIES", GV_REC_RETRIES},
 };
