@@ -111,6 +111,39 @@ reserved landing space. Beats of one ID arrive in request order.
 index of the first bad element, sent once every lower element has finished
 every check. The host then stops the job.
 
+Landing storage
+---------------
+
+The fetch reserves landing slots for a whole group before it issues the
+group's scalar burst, and cuts the last group's bursts to its elements. Each
+slot holds the scalar beat and the ``PB`` point beats of one element, in one
+scalar RAM and one RAM per point beat (96 slots at 381 bits, 192 at
+``PB = 1``). Each stored beat has a side word of four parity bits, one per
+64-bit word, and the beat's bus error flag, which is folded into the parity
+of word 0. The side words sit in small RAMs of their own with the same
+addresses. We chose 64-bit words because they match the 64-bit columns of
+the register file tiles and the check stage's 64-bit compare chunks, and an
+XOR tree over one word is no deeper than the 64-bit compares beside it.
+
+The element is read whole, and the parity of every beat is checked in the
+cycle that its range compares start. An element with a parity error, and
+every element after it in the pass, leaves the check stage as the point at
+infinity with no verdict, and ``gv_ingest`` raises ``win_fail`` for one
+cycle, which ``gv_reduce`` takes into the window's fail flag. The host keeps
+``pass_cfg.check_curve`` set on the retry of the job's first window, so the
+retry checks every point on the curve again.
+
+The on-curve hold buffer keeps the checked element (infinity flag, scalar,
+y and x) in a RAM with one parity bit per 64-bit word in a side RAM, checked
+when the element is released. The element's index and last flag come from
+flops and counters, so an upset in the RAM fails the window but cannot end
+the pass early or late.
+
+The testbench injects landing upsets by flipping a bit of
+``u_ingest.u_land.u_scalar_ram.mem`` or
+``u_ingest.u_land.g_point_bank[0].u_point_ram.mem`` in the cycle after the
+word was written.
+
 Element and point streams
 -------------------------
 
@@ -304,12 +337,14 @@ of 256.
      - size
      - accesses per cycle
    * - gv_ingest
-     - landing storage, one RAM for scalars and one per point beat
-     - 96 element slots (24 bursts, 12 KB)
+     - landing storage, one RAM for scalars and one per point beat, each
+       with a side RAM
+     - 96 element slots (24 bursts, 12 KB), side words of 5 bits
      - at most one beat write and one element read per RAM
    * - gv_ingest
-     - on-curve hold buffer, four RAMs (element, x and y, x^2, y^2 - b)
-     - 20 entries of 1,044, 762, 381 and 381 bits
+     - on-curve hold buffer, four RAMs (element, x and y, x^2, y^2 - b) and
+       the element's parity
+     - 20 entries of 1,019, 762, 381, 381 and 16 bits
      - one write and one read each, the x and y RAM two reads per element
        plus one per recheck, never more than one per cycle
    * - gv_sched
