@@ -60,6 +60,7 @@ module gv_ingest_curve
   localparam int ELEM_BITS = 1 + SCALAR_FIELD_BITS + 2 * FE;  // infinity, scalar, y, x
   localparam int PARITY_WORD_BITS = 64;
   localparam int PARITY_BITS = (ELEM_BITS + PARITY_WORD_BITS - 1) / PARITY_WORD_BITS;
+  localparam int OPERAND_PARITY_BITS = (2 * FE + PARITY_WORD_BITS - 1) / PARITY_WORD_BITS;
 
   typedef logic [HOLD_BITS-1:0] entry_t;
   typedef logic [HOLD_COUNT_BITS-1:0] count_t;
@@ -91,7 +92,7 @@ module gv_ingest_curve
   endfunction
 
   // ENTRY STATE
-  logic [ENTRY_CODES-1:0] used_q, done_q, bad_q, rechecked_q, last_q;
+  logic [ENTRY_CODES-1:0] used_q, done_q, bad_q, rechecked_q, last_q, tainted_q;
   reason_e reason_q[ENTRY_CODES];
   entry_t tail_q, head_q;
   count_t count_q;
@@ -99,8 +100,8 @@ module gv_ingest_curve
   logic curve_bad_q, reported_q;
 
   logic accept, need_check, release_head, report_head, out_free;
-  logic verdict_valid, verdict_good, verdict_first;
-  entry_t verdict_entry;
+  logic verdict_valid, verdict_good, verdict_first, verdict_pass, operand_taint;
+  entry_t verdict_entry, taint_entry;
 
   assign in_ready_o = (count_q != count_t'(ENTRIES)) && !curve_bad_q && !reported_q && !flush_i;
   assign accept = in_valid_i && in_ready_o;
@@ -118,6 +119,7 @@ module gv_ingest_curve
       bad_q <= '0;
       rechecked_q <= '0;
       last_q <= '0;
+      tainted_q <= '0;
       tail_q <= '0;
       head_q <= '0;
       count_q <= '0;
@@ -127,6 +129,7 @@ module gv_ingest_curve
       bad_q <= '0;
       rechecked_q <= '0;
       last_q <= '0;
+      tainted_q <= '0;
       tail_q <= '0;
       head_q <= '0;
       count_q <= '0;
@@ -137,13 +140,16 @@ module gv_ingest_curve
         bad_q[tail_q] <= in_bad_i;
         rechecked_q[tail_q] <= 1'b0;
         last_q[tail_q] <= in_meta_i.last;
+        tainted_q[tail_q] <= 1'b0;
         tail_q <= next_entry(tail_q);
       end
 
+      if (operand_taint) tainted_q[taint_entry] <= 1'b1;
+
       if (verdict_valid) begin
-        if (verdict_good || !verdict_first) done_q[verdict_entry] <= 1'b1;
-        if (!verdict_good && !verdict_first) bad_q[verdict_entry] <= 1'b1;
-        if (!verdict_good) rechecked_q[verdict_entry] <= 1'b1;
+        if (verdict_pass || !verdict_first) done_q[verdict_entry] <= 1'b1;
+        if (!verdict_pass && !verdict_first) bad_q[verdict_entry] <= 1'b1;
+        if (!verdict_pass) rechecked_q[verdict_entry] <= 1'b1;
       end
 
       if (release_head) begin
@@ -157,7 +163,7 @@ module gv_ingest_curve
 
   always_ff @(posedge clk_i) begin
     if (accept) reason_q[tail_q] <= in_reason_i;
-    if (verdict_valid && !verdict_good && !verdict_first) reason_q[verdict_entry] <= RSN_OFF_CURVE;
+    if (verdict_valid && !verdict_pass && !verdict_first) reason_q[verdict_entry] <= RSN_OFF_CURVE;
   end
 
   // ELEMENT AND OPERAND STORAGE
@@ -168,6 +174,8 @@ module gv_ingest_curve
   logic [ELEM_BITS-1:0] elem_wdata, elem_rdata;
   logic [PARITY_BITS-1:0] elem_parity;
   logic [2*FE-1:0] operand_rdata;
+  logic [OPERAND_PARITY_BITS-1:0] operand_parity;
+  logic [OPERAND_PARITY_BITS-1:0] operand_write_parity;
   logic [FE-1:0] x2_rdata, y2_rdata;
   logic select_valid;
   entry_t select_entry;
@@ -215,6 +223,21 @@ module gv_ingest_curve
       .rdata_o(operand_rdata)
   );
 
+  assign operand_write_parity = OPERAND_PARITY_BITS'(word_parity(ELEM_BITS'({in_y_i, in_x_i})));
+
+  gv_ram_1r1w #(
+      .WIDTH(OPERAND_PARITY_BITS),
+      .DEPTH(ENTRIES)
+  ) u_operand_parity_ram (
+      .clk_i  (clk_i),
+      .we_i   (accept && need_check),
+      .waddr_i(tail_q),
+      .wdata_i(operand_write_parity),
+      .re_i   (select_valid),
+      .raddr_i(select_entry),
+      .rdata_o(operand_parity)
+  );
+
   assign res_tag  = curve_tag_t'(mul_res_tag_i);
   assign res_take = mul_res_valid_i && !flush_i;
 
@@ -255,7 +278,7 @@ module gv_ingest_curve
   logic [HOLD_COUNT_BITS-1:0] fresh_count, recheck_count, cube_count;
 
   assign cube_push = res_take && (res_tag.product == PROD_Y2);
-  assign recheck_push = verdict_valid && !verdict_good && verdict_first;
+  assign recheck_push = verdict_valid && !verdict_pass && verdict_first;
 
   gv_fifo #(
       .WIDTH(HOLD_BITS),
@@ -353,6 +376,15 @@ module gv_ingest_curve
     end
   end
 
+  // An operand read with a parity error taints its entry, whose verdict is
+  // then trusted neither way. The entry is taken as on the curve and the
+  // window is failed, so the retry checks the point again.
+  logic [OPERAND_PARITY_BITS-1:0] operand_read_parity;
+
+  assign operand_read_parity = OPERAND_PARITY_BITS'(word_parity(ELEM_BITS'(operand_rdata)));
+  assign taint_entry = stage_entry_q;
+  assign operand_taint = stage_move && (operand_read_parity != operand_parity);
+
   // REQUEST REGISTER
   fmul_ctrl_t req_ctrl_q;
   logic [FE-1:0] req_a_q, req_b_q, req_d_q;
@@ -439,6 +471,7 @@ module gv_ingest_curve
   assign verdict_entry = zero_entry_q;
   assign verdict_good  = !(|zero_chunk_q);
   assign verdict_first = !rechecked_q[zero_entry_q];
+  assign verdict_pass  = verdict_good || tainted_q[zero_entry_q];
 
   // FIRST BAD ELEMENT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -459,7 +492,7 @@ module gv_ingest_curve
       bad_index_o <= '0;
       recheck_o <= 1'b0;
     end else begin
-      if (verdict_valid && !verdict_good && !verdict_first) curve_bad_q <= 1'b1;
+      if (verdict_valid && !verdict_pass && !verdict_first) curve_bad_q <= 1'b1;
       recheck_o <= recheck_push;
       if (release_head) head_index_q <= head_index_q + 1'b1;
       bad_valid_o <= report_head;
@@ -491,7 +524,7 @@ module gv_ingest_curve
     end else begin
       if (out_free) out_valid_q <= release_head;
       out_fresh_q   <= release_head;
-      parity_fail_o <= out_fresh_q && (word_parity(elem_rdata) != elem_parity);
+      parity_fail_o <= (out_fresh_q && (word_parity(elem_rdata) != elem_parity)) || operand_taint;
       if (release_head) begin
         out_meta_index_q <= head_index_q;
         out_last_q <= last_q[head_q];
@@ -548,6 +581,7 @@ module gv_ingest_curve
   `GV_ASSERT(curve_entry_range, (head_q < entry_t'(ENTRIES)) && (tail_q < entry_t'(ENTRIES)))
   `GV_ASSERT(curve_verdict_range, zero_valid_q |-> (zero_entry_q < entry_t'(ENTRIES)))
   `GV_ASSERT(curve_spare_clear, (used_q >> ENTRIES) == '0)
+  `GV_ASSERT(curve_taint_pending, operand_taint |-> used_q[stage_entry_q] && !done_q[stage_entry_q])
   `GV_ASSERT(curve_inflight_bound, inflight_q <= INFLIGHT_BITS'(2 * ENTRIES + 2))
   `GV_ASSERT(curve_single_report, bad_valid_o |=> !bad_valid_o)
   `GV_ASSERT(curve_nothing_after_report, reported_q |-> !release_head)
