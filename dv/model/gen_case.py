@@ -29,9 +29,9 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         one upset in pass PASS of job SEQ, retries counted as
                                         passes; MUL 1 for a multiplier result, 0 for a bucket entry,
                                         2 for a fetch RAM word (BUCKET 0 the scalar landing RAM, 1
-                                        the first point beat RAM, 2 the on-curve hold buffer's
-                                        element RAM, N the N-th write of that RAM in the pass,
-                                        MODE 0 only);
+                                        the first point beat RAM, 2 and 3 the on-curve hold
+                                        buffer's element and operand RAMs, N the N-th write of
+                                        that RAM in the pass, MODE 0 only);
                                         FROM 0 counts from the pass's first read, 1 from accum_done,
                                         2 from the upset listed before it, whose bucket it takes
                                         and which it must meet before accum_done (MODE 1 only);
@@ -74,7 +74,7 @@ OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "an
 ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
 UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2}
-LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2}
+LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2, "operand": 3}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
 

@@ -466,23 +466,23 @@ module tb_gv_msm;
 
   // UPSETS
   typedef struct {
-    int               seq;
-    int               pass;
-    bit               mul;             // multiplier result, else bucket entry
-    bit               landing;         // fetch RAM word, bucket 0 scalar, 1 point beat 0, 2 hold
-    bit               from_accum;      // counted from accum_done, else from the pass's first read
-    bit               follows;         // N cycles after the upset listed before it, on its bucket
-    bit               by_cycle;        // N is a cycle offset, else the N-th write or result
-    int               n;
-    int               bucket;          // -1 - K picks the K-th occupied bucket, modulo their number
-    int               client;          // -1 for any multiplier client
-    int               bit0;
-    int               bit1;            // -1 for a single-bit upset
-    bit               done;
-    int               count;
+    int seq;
+    int pass;
+    bit mul;  // multiplier result, else bucket entry
+    bit landing;  // fetch RAM word, bucket 0 scalar, 1 point beat 0, 2 hold, 3 operand
+    bit from_accum;  // counted from accum_done, else from the pass's first read
+    bit follows;  // N cycles after the upset listed before it, on its bucket
+    bit by_cycle;  // N is a cycle offset, else the N-th write or result
+    int n;
+    int bucket;  // -1 - K picks the K-th occupied bucket, modulo their number
+    int client;  // -1 for any multiplier client
+    int bit0;
+    int bit1;  // -1 for a single-bit upset
+    bit done;
+    int count;
     logic [72*BW-1:0] last;
-    longint unsigned  applied;
-    int               applied_bucket;
+    longint unsigned applied;
+    int applied_bucket;
   } upset_t;
 
   upset_t upsets[$];
@@ -550,9 +550,13 @@ module tb_gv_msm;
               written = dut.u_ingest.u_land.g_point_bank[0].u_point_ram.we_i;
               slot = int'(dut.u_ingest.u_land.g_point_bank[0].u_point_ram.waddr_i);
             end
-            default: begin
+            2: begin
               written = dut.u_ingest.u_curve.u_elem_ram.we_i;
               slot = int'(dut.u_ingest.u_curve.u_elem_ram.waddr_i);
+            end
+            default: begin
+              written = dut.u_ingest.u_curve.u_operand_ram.we_i;
+              slot = int'(dut.u_ingest.u_curve.u_operand_ram.waddr_i);
             end
           endcase
           if (!written) continue;
@@ -566,9 +570,12 @@ module tb_gv_msm;
             1:
             dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0] =
                 ~dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0];
-            default:
+            2:
             dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0] =
                 ~dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0];
+            default:
+            dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0] =
+                ~dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0];
           endcase
           upset_applied(i, $sformatf(
                         "landing ram=%0d slot=%0d bit=%0d", upsets[i].bucket, slot, upsets[i].bit0
