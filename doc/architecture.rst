@@ -137,12 +137,16 @@ The on-curve hold buffer keeps the checked element (infinity flag, scalar,
 y and x) in a RAM with one parity bit per 64-bit word in a side RAM, checked
 when the element is released. The element's index and last flag come from
 flops and counters, so an upset in the RAM fails the window but cannot end
-the pass early or late.
+the pass early or late. The copy of x and y that feeds the on-curve products
+has parity of its own, checked at every operand read. A parity error there
+taints the entry, whose verdict is then taken as on the curve, because a
+recheck would read the same corrupted operand and refuse a good point.
 
-The testbench injects landing upsets by flipping a bit of
-``u_ingest.u_land.u_scalar_ram.mem`` or
-``u_ingest.u_land.g_point_bank[0].u_point_ram.mem`` in the cycle after the
-word was written.
+The testbench injects these upsets by flipping a bit of
+``u_ingest.u_land.u_scalar_ram.mem``,
+``u_ingest.u_land.g_point_bank[0].u_point_ram.mem``,
+``u_ingest.u_curve.u_elem_ram.mem`` or ``u_ingest.u_curve.u_operand_ram.mem``
+in the cycle after the word was written.
 
 Element and point streams
 -------------------------
@@ -343,8 +347,9 @@ of 256.
      - at most one beat write and one element read per RAM
    * - gv_ingest
      - on-curve hold buffer, four RAMs (element, x and y, x^2, y^2 - b) and
-       the element's parity
-     - 20 entries of 1,019, 762, 381, 381 and 16 bits
+       two parity RAMs
+     - 20 entries of 1,019, 762, 381 and 381 bits, with 16 and 12 parity
+       bits for the first two
      - one write and one read each, the x and y RAM two reads per element
        plus one per recheck, never more than one per cycle
    * - gv_sched
