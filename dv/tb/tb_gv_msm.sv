@@ -463,20 +463,20 @@ module tb_gv_msm;
           automatic int slot;
           case (upsets[i].bucket)
             0: begin
-              written = dut.u_ingest.u_land.u_scalar_ram.we_i;
-              slot = int'(dut.u_ingest.u_land.u_scalar_ram.waddr_i);
+              written = u_harness.dut.u_ingest.u_land.u_scalar_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_land.u_scalar_ram.waddr_i);
             end
             1: begin
-              written = dut.u_ingest.u_land.g_point_bank[0].u_point_ram.we_i;
-              slot = int'(dut.u_ingest.u_land.g_point_bank[0].u_point_ram.waddr_i);
+              written = u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.waddr_i);
             end
             2: begin
-              written = dut.u_ingest.u_curve.u_elem_ram.we_i;
-              slot = int'(dut.u_ingest.u_curve.u_elem_ram.waddr_i);
+              written = u_harness.dut.u_ingest.u_curve.u_elem_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_curve.u_elem_ram.waddr_i);
             end
             default: begin
-              written = dut.u_ingest.u_curve.u_operand_ram.we_i;
-              slot = int'(dut.u_ingest.u_curve.u_operand_ram.waddr_i);
+              written = u_harness.dut.u_ingest.u_curve.u_operand_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_curve.u_operand_ram.waddr_i);
             end
           endcase
           if (!written) continue;
@@ -485,17 +485,17 @@ module tb_gv_msm;
           @(negedge clk);
           case (upsets[i].bucket)
             0:
-            dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0] =
-                ~dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0];
+            u_harness.dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0];
             1:
-            dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0] =
-                ~dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0];
+            u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0];
             2:
-            dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0] =
-                ~dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0];
+            u_harness.dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0];
             default:
-            dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0] =
-                ~dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0];
+            u_harness.dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0];
           endcase
           upset_applied(i, $sformatf(
                         "landing ram=%0d slot=%0d bit=%0d", upsets[i].bucket, slot, upsets[i].bit0
