@@ -129,7 +129,7 @@ The element is read whole, and the parity of every beat is checked in the
 cycle that its range compares start. An element with a parity error, and
 every element after it in the pass, leaves the check stage as the point at
 infinity with no verdict, and ``gv_ingest`` raises ``win_fail`` for one
-cycle, which ``gv_reduce`` takes into the window's fail flag. The host keeps
+cycle, which ``gv_reduce`` takes into the window's fail flag. ``gv_host`` keeps
 ``pass_cfg.check_curve`` set on the retry of the job's first window, so the
 retry checks every point on the curve again.
 
