@@ -177,19 +177,32 @@ module tb_gv_msm;
   endtask
 
   // HOST DRIVER
-  // BREADY and RREADY stay high. Dropping one at the end of an access and raising it again for
-  // the next in the same time step lost the raise under Verilator, so a write response was never
-  // taken and the register port stalled.
   initial begin
     s_awvalid = 1'b0;
     s_wvalid  = 1'b0;
-    s_bready  = 1'b1;
+    s_bready  = 1'b0;
     s_arvalid = 1'b0;
-    s_rready  = 1'b1;
+    s_rready  = 1'b0;
     s_awaddr  = '0;
     s_araddr  = '0;
     s_wdata   = '0;
     s_wstrb   = '0;
+  end
+
+  // BREADY and RREADY are driven only by this process, once a clock. Verilator commits two
+  // nonblocking writes of one variable in one time step in the order of the statements in the
+  // code, not in the order they ran, so a ready that one access dropped and the next raised in
+  // the same step stayed low.
+  int ready_percent = 50;  // chance of each ready being high in a cycle
+
+  initial begin
+    if ($value$plusargs("ready_percent=%d", ready_percent))
+      ready_percent = ready_percent < 10 ? 10 : (ready_percent > 100 ? 100 : ready_percent);
+  end
+
+  always @(posedge clk) begin
+    s_bready <= $urandom_range(99) < ready_percent;
+    s_rready <= $urandom_range(99) < ready_percent;
   end
 
   task automatic reg_write(input int unsigned addr, input int unsigned data);
@@ -208,9 +221,8 @@ module tb_gv_msm;
         s_wvalid <= 1'b0;
       end
     join
-    while (!s_bvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_bvalid && s_bready));
     if (s_bresp != RESP_OKAY) mismatch($sformatf("register write %h answered %0d", addr, s_bresp));
-    @(posedge clk);
   endtask
 
   task automatic reg_read(input int unsigned addr, output int unsigned data);
@@ -218,10 +230,9 @@ module tb_gv_msm;
     s_arvalid <= 1'b1;
     do @(posedge clk); while (!s_arready);
     s_arvalid <= 1'b0;
-    while (!s_rvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_rvalid && s_rready));
     data = s_rdata;
     if (s_rresp != RESP_OKAY) mismatch($sformatf("register read %h answered %0d", addr, s_rresp));
-    @(posedge clk);
   endtask
 
   // From a random start state the internal reset may see no falling edge, so flops only clear
@@ -568,7 +579,8 @@ module tb_gv_msm;
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_harness.m_arvalid && (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT) && !pass_read_seen) begin
+      if (u_harness.m_arvalid && !pass_read_seen &&
+          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT)) begin
         pass_read_seen = 1'b1;
         pass_first_read = cycle;
         in_reduce = 1'b0;
@@ -1356,6 +1368,56 @@ module tb_gv_msm;
         end
         default: finish_test($sformatf("unknown line '%s' in the case file", word));
       endcase
+    end
+  end
+
+  // ADDER METADATA UPSETS
+  // +padd_upset=SEQ,PASS,NTH,BIT[/SEQ,PASS,NTH,BIT ..] flips bit BIT of the metadata word (entry,
+  // bucket, kind, then check bits, from bit 0) that the NTH operand write of pass PASS of job SEQ
+  // puts into the adder's operand store. The bit flips at the falling edge after the write.
+  localparam int INFO_WORD_BITS = gv_padd_pkg::INFO_WORD_BITS;
+  localparam int PADD_ROW_BITS = 3 * FE + INFO_WORD_BITS;
+
+  initial begin : padd_upset_engine
+    string spec, piece;
+    int upset_seq[$], upset_pass[$], upset_nth[$], upset_bit[$];
+    int fields[4];
+    int read, start, count, row;
+    logic [PADD_ROW_BITS-1:0] word;
+
+    if ($value$plusargs("padd_upset=%s", spec)) begin
+      start = 0;
+      for (int i = 0; i <= spec.len(); i++) begin
+        if (i == spec.len() || spec[i] == "/") begin
+          piece = spec.substr(start, i - 1);
+          read  = $sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]);
+          if (read != 4 || fields[2] < 1 || fields[3] < 0 || fields[3] >= INFO_WORD_BITS)
+            finish_test($sformatf("bad +padd_upset=%s", spec));
+          upset_seq.push_back(fields[0]);
+          upset_pass.push_back(fields[1]);
+          upset_nth.push_back(fields[2]);
+          upset_bit.push_back(fields[3]);
+          start = i + 1;
+        end
+      end
+      foreach (upset_seq[k]) begin
+        count = 0;
+        forever begin
+          @(negedge clk);
+          if (current_seq != upset_seq[k] || job_pass != upset_pass[k]) count = 0;
+          else if (u_harness.dut.u_padd.u_operand_ram.we_i) count++;
+          if (count == upset_nth[k]) break;
+        end
+        row = int'(u_harness.dut.u_padd.u_operand_ram.waddr_i);
+        @(negedge clk);
+        word = u_harness.dut.u_padd.u_operand_ram.mem[row];
+        word[3*FE+upset_bit[k]] = ~word[3*FE+upset_bit[k]];
+        u_harness.dut.u_padd.u_operand_ram.mem[row] = word;
+        job_upset[current_seq] = 1'b1;
+        pass_upset = 1'b1;
+        $display("UPSET job=%0d pass=%0d cycle=%0d adder metadata row=%0d bit=%0d", current_seq,
+                 job_pass, cycle, row, upset_bit[k]);
+      end
     end
   end
 
