@@ -210,7 +210,7 @@ module gv_ingest_land
   `GV_ASSERT(land_read_landed, read_i |-> available_o)
   `GV_ASSERT(
       land_slot_range,
-      (scalar_slot_q < slot_t'(SLOTS)) && (point_slot_q < slot_t'(SLOTS)) && (read_slot_q < slot_t'(SLOTS)))
+      (int'(scalar_slot_q) < SLOTS) && (int'(point_slot_q) < SLOTS) && (int'(read_slot_q) < SLOTS))
   `GV_ASSERT(land_beat_id, beat_valid_i |-> (beat_i.id inside {ID_SCALAR, ID_POINT}))
   `GV_ASSERT_KNOWN(land_beat_known, beat_valid_i)
 
