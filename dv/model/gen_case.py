@@ -36,7 +36,8 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         that RAM in the pass, MODE 0 only), 3 for a scheduler
                                         parking slot and 4 for the collision store word of its
                                         parked point (the first bucket busy with a parked point,
-                                        N cycles after FROM or later);
+                                        N cycles after FROM or later), 5 for y of the N-th point
+                                        that the scheduler takes in the pass;
                                         FROM 0 counts from the pass's first read, 1 from accum_done,
                                         2 from the upset listed before it, whose bucket it takes
                                         and which it must meet before accum_done (MODE 1 only);
@@ -82,7 +83,7 @@ STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTE
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
 ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
-UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2, "park": 3, "store": 4}
+UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2, "park": 3, "store": 4, "point": 5}
 LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2, "operand": 3}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 

@@ -432,6 +432,8 @@ module tb_gv_msm;
   localparam int UPSET_LANDING = 2;
   localparam int UPSET_PARK = 3;  // parking slot of a bucket with a parked point
   localparam int UPSET_STORE = 4;  // collision store word of a parked point
+  localparam int UPSET_POINT = 5;  // y of the N-th point that the scheduler takes in the pass
+  logic [FE-1:0] point_forced;
 
   function automatic bit upset_live(input int i);
     if (upsets[i].follows && (i == 0 || !upsets[i-1].done)) return 1'b0;
@@ -493,9 +495,13 @@ module tb_gv_msm;
         store_peak = int'(u_harness.dut.u_sched.u_table.u_store.never_used_q) -
             int'(u_harness.dut.u_sched.u_table.u_store.free_count);
       if (u_harness.dut.u_sched.u_classify.stage4_valid_q && u_harness.dut.u_sched.u_classify.failed) begin
-        if (u_harness.dut.u_sched.u_classify.stage4_pair_q) sched_events["pair_mismatch"]++;
-        else if (u_harness.dut.u_sched.u_classify.stage4_occupied_q)
+        if (u_harness.dut.u_sched.u_classify.stage4_pair_q) begin
+          sched_events["pair_mismatch"]++;
+          $display("NOTE job %0d: equal x and another y against a parked point", current_seq);
+        end else if (u_harness.dut.u_sched.u_classify.stage4_occupied_q) begin
           sched_events["bucket_mismatch"]++;
+          $display("NOTE job %0d: equal x and another y against a bucket", current_seq);
+        end
       end
     end
   end
@@ -560,6 +566,19 @@ module tb_gv_msm;
       if (!rst_n) continue;
       for (int i = 0; i < upsets.size(); i++) begin
         if (!upset_live(i)) continue;
+        if (upsets[i].target == UPSET_POINT) begin
+          if (!(u_harness.dut.u_sched.pt_valid_i && u_harness.dut.u_sched.pt_ready_o)) continue;
+          if (upsets[i].count < 0) upsets[i].count = 0;
+          upsets[i].count++;
+          if (upsets[i].count < upsets[i].n) continue;
+          point_forced = u_harness.dut.pt_y;
+          point_forced[upsets[i].bit0] = ~point_forced[upsets[i].bit0];
+          upset_applied(i, $sformatf("point y bit=%0d", upsets[i].bit0));
+          force u_harness.dut.pt_y = point_forced;
+          @(posedge clk);
+          #0 release u_harness.dut.pt_y;
+          break;
+        end
         if (upsets[i].target == UPSET_PARK || upsets[i].target == UPSET_STORE) begin
           if (cycle < upset_origin(i) + upsets[i].n) continue;
           if (sched_upset(i)) break;
