@@ -211,7 +211,9 @@ cycle while a bit of ``u_fmul.res_valid_o`` is high. Scheduler upsets flip a
 bit of a parking slot (``u_sched.u_table.u_parking.mem``, parked flag on top,
 then the entry, parity in bit 0) or of a collision store word
 (``u_sched.u_table.u_store.u_words.mem``, parity on top of ``{y, x}``) of a
-bucket that is busy with a parked point. The RTL has no injection port.
+bucket that is busy with a parked point, or force a bit of ``pt_y`` for the
+cycle in which the scheduler takes a chosen point. The RTL has no injection
+port.
 
 Batches
 -------
