@@ -86,7 +86,7 @@ module gv_reduce
   localparam int FE = FIELD_BITS;
   localparam int BUCKETS = num_buckets(WINDOW_BITS);
   localparam int INDEX_BITS_W = WINDOW_BITS - 1;
-  localparam int SEGMENTS = (BUCKETS < 16) ? BUCKETS : 16;
+  localparam int SEGMENTS = (BUCKETS < 32) ? BUCKETS : 32;
   localparam int BW = (2 * FE + ECC_DATA_BITS - 1) / ECC_DATA_BITS;  // 64-bit words per entry
   localparam int ENTRY_BITS_W = BW * ECC_WORD_BITS;
   localparam int DATA_PAD_BITS = BW * ECC_DATA_BITS;
@@ -194,7 +194,8 @@ module gv_reduce
   logic [DATA_PAD_BITS-1:0] a_data_q;
   logic [ENTRY_BITS_W-1:0] b_entry;
   logic [BUCKETS-1:0] occupied_q;
-  logic d_occupied_q, e_occupied_q;
+  logic e_occupied;
+  logic [BUCKETS-1:0] counted_q;
 
   always_ff @(posedge clk_i) begin
     a_data_q <= DATA_PAD_BITS'(grant_data);
@@ -266,14 +267,21 @@ module gv_reduce
     end
   end
 
-  // OCCUPANCY LOOKUP
-  // The row is sampled at stage A, as a single-cycle lookup would be.
-  logic [OCC_WORDS1-1:0] occ_level1_q;
-  logic [OCC_WORDS2-1:0] occ_level2_q;
+  // OCCUPANCY AND COUNTED LOOKUP
+  // The row is sampled at stage A, as a single-cycle lookup would be. Bit 0
+  // of each entry is the occupancy and bit 1 the counted flag.
+  typedef logic [1:0] lookup_t;
+
+  lookup_t [OCC_WORDS1-1:0] occ_level1_q;
+  lookup_t [OCC_WORDS2-1:0] occ_level2_q;
+  lookup_t d_lookup_q, e_lookup_q;
 
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < OCC_WORDS1; w++) begin
-      occ_level1_q[w] <= occupied_q[w*(1<<OCC_BITS0)+int'(a_q.bucket[OCC_BITS0-1:0])];
+      occ_level1_q[w] <= {
+        counted_q[w*(1<<OCC_BITS0)+int'(a_q.bucket[OCC_BITS0-1:0])],
+        occupied_q[w*(1<<OCC_BITS0)+int'(a_q.bucket[OCC_BITS0-1:0])]
+      };
     end
   end
 
@@ -289,13 +297,15 @@ module gv_reduce
 
   if (OCC_BITS2 > 0) begin : g_occ_level2
     always_ff @(posedge clk_i) begin
-      d_occupied_q <= occ_level2_q[c_q.bucket[OCC_BITS0+OCC_BITS1+:OCC_BITS2]];
+      d_lookup_q <= occ_level2_q[c_q.bucket[OCC_BITS0+OCC_BITS1+:OCC_BITS2]];
     end
   end else begin : g_occ_pass2
-    always_ff @(posedge clk_i) d_occupied_q <= occ_level2_q[0];
+    always_ff @(posedge clk_i) d_lookup_q <= occ_level2_q[0];
   end
 
-  always_ff @(posedge clk_i) e_occupied_q <= d_occupied_q;
+  always_ff @(posedge clk_i) e_lookup_q <= d_lookup_q;
+
+  assign e_occupied = e_lookup_q[0];
 
   // LANDED WRITES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,18 +344,69 @@ module gv_reduce
     logic unused_pad;
     assign unused_pad = ^e_data[DATA_PAD_BITS-1:2*FE];
   end
-  assign e_unc = e_occupied_q && (|e_uncorrectable);
+  assign e_unc = e_occupied && (|e_uncorrectable);
 
   logic [2*FE-1:0] e_point;
 
-  assign e_point = e_occupied_q ? e_data[2*FE-1:0] : '0;
+  assign e_point = e_occupied ? e_data[2*FE-1:0] : '0;
 
   assign brd_rsp_valid_o = e_read && (e_q.source == SRC_SCHED);
-  assign brd_rsp_status_o = '{occupied: e_occupied_q, uncorrectable: e_unc};
+  assign brd_rsp_status_o = '{occupied: e_occupied, uncorrectable: e_unc};
   assign brd_rsp_x_o = e_point[FE-1:0];
   assign brd_rsp_y_o = e_point[2*FE-1:FE];
 
   // ECC EVENTS
+  // Each stored entry is counted once, at the first read that finds an error
+  // in it, and a write of the bucket stores a new entry. The flag updates
+  // happen at stage E in access order. Because the flag is sampled at stage
+  // A, the updates of the four accesses ahead are applied from a history.
+  typedef struct packed {
+    logic                    valid;
+    logic                    value;
+    logic [INDEX_BITS_W-1:0] bucket;
+  } flag_event_t;
+
+  localparam int FLAG_HISTORY = 4;
+
+  flag_event_t e_event;
+  flag_event_t [FLAG_HISTORY-1:0] flag_history_q;
+  logic e_found, e_counted, e_count;
+
+  assign e_found = e_read && e_occupied && ((|e_corrected) || (|e_uncorrectable));
+
+  always_comb begin
+    e_counted = e_lookup_q[1];
+    for (int i = FLAG_HISTORY - 1; i >= 0; i--) begin
+      if (flag_history_q[i].valid && flag_history_q[i].bucket == e_q.bucket) begin
+        e_counted = flag_history_q[i].value;
+      end
+    end
+  end
+
+  assign e_count = e_found && !e_counted;
+
+  always_comb begin
+    e_event = '0;
+    e_event.bucket = e_q.bucket;
+    if (e_q.valid && !flush_i && (e_q.kind inside {ACC_SET, ACC_CLEAR, ACC_SCRUB})) begin
+      e_event.valid = 1'b1;
+      e_event.value = 1'b0;
+    end else if (e_found && !flush_i) begin
+      e_event.valid = 1'b1;
+      e_event.value = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < OCC_WORDS1; w++) counted_q[w*(1<<OCC_BITS0)+:(1<<OCC_BITS0)] <= '0;
+      flag_history_q <= '0;
+    end else begin
+      if (e_event.valid) counted_q[e_event.bucket] <= e_event.value;
+      flag_history_q <= {flag_history_q[FLAG_HISTORY-2:0], e_event};
+    end
+  end
+
   // One read can correct several words, and the host counts one event per
   // cycle, so the words wait in a backlog that pays out one pulse a cycle.
   // The backlog saturates, which only a storm of upsets can reach.
@@ -367,10 +428,8 @@ module gv_reduce
       corr_backlog_q <= '0;
       unc_backlog_q <= '0;
     end else begin
-      corr_words_q <= (e_read && e_occupied_q) ? ECC_WORD_COUNT_BITS'($countones(e_corrected)) : '0;
-      unc_words_q <= (e_read && e_occupied_q) ? ECC_WORD_COUNT_BITS'($countones(
-          e_uncorrectable
-      )) : '0;
+      corr_words_q <= e_count ? ECC_WORD_COUNT_BITS'($countones(e_corrected)) : '0;
+      unc_words_q <= e_count ? ECC_WORD_COUNT_BITS'($countones(e_uncorrectable)) : '0;
       corr_backlog_q <= backlog_next(corr_backlog_q, corr_words_q);
       unc_backlog_q <= backlog_next(unc_backlog_q, unc_words_q);
     end
@@ -437,7 +496,7 @@ module gv_reduce
   assign scrub_write = (scrub_state_q == SC_WRITE);
   assign scrub_granted = scrub_valid && scrub_ready;
   assign scrub_rsp_valid = e_read && (e_q.source == SRC_SCRUB);
-  assign scrub_repair = e_occupied_q && (|e_corrected) && !(|e_uncorrectable) && !scrub_stale_q;
+  assign scrub_repair = e_occupied && (|e_corrected) && !(|e_uncorrectable) && !scrub_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -557,13 +616,14 @@ module gv_reduce
       .total_init_i             (pass_cfg_i.total_init),
       .convert_i                (pass_cfg_i.convert),
       .retry_i                  (pass_cfg_i.retry),
+      .reject_i                 (fail_q),
       .fetch_valid_o            (fetch_valid),
       .fetch_ready_i            (fetch_ready),
       .fetch_bucket_o           (fetch_bucket),
       .fetch_thread_o           (fetch_thread),
       .fetch_rsp_valid_i        (e_read && (e_q.source == SRC_ENGINE)),
       .fetch_rsp_thread_i       (e_q.thread),
-      .fetch_rsp_occupied_i     (e_occupied_q),
+      .fetch_rsp_occupied_i     (e_occupied),
       .fetch_rsp_uncorrectable_i(e_unc),
       .fetch_rsp_x_i            (e_point[FE-1:0]),
       .fetch_rsp_y_i            (e_point[2*FE-1:FE]),
@@ -652,6 +712,7 @@ module gv_reduce
   `GV_ASSERT(
       reduce_result_reduced,
       (win_done_o && pass_cfg_i.convert && !result_inf_o) |-> (result_x_o < P_MOD && result_y_o < P_MOD))
+  `GV_ASSERT(reduce_no_rejected_inversion, sinv_req_valid_o |-> !fail_q)
   `GV_ASSERT(reduce_scrub_idle_port, scrub_granted |-> !(pwr_valid_i || swr_valid_i || brd_valid_i))
   `GV_ASSERT(reduce_scrub_fresh, (scrub_granted && scrub_write) |-> !scrub_stale_q)
   `GV_ASSERT(reduce_scrub_one_read, (scrub_granted && !scrub_write) |-> (scrub_state_q == SC_READ))

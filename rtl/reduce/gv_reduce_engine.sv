@@ -17,6 +17,7 @@ module gv_reduce_engine
     input logic total_init_i,
     input logic convert_i,
     input logic retry_i,
+    input logic reject_i,
 
     // BUCKET READS
     output logic                   fetch_valid_o,
@@ -69,6 +70,10 @@ module gv_reduce_engine
   localparam int SUM_ID = SEGMENTS + 1;
   localparam int REGS = CONTEXTS * 16;
   localparam int RF_ADDR_BITS = $clog2(REGS);
+  localparam int SEGMENT_REGS = SEGMENTS * 16;
+  localparam int SEGMENT_RF_BITS = $clog2(SEGMENT_REGS);
+  localparam int SHARED_REGS = 32;
+  localparam int SHARED_RF_BITS = $clog2(SHARED_REGS);
   localparam int SEG_ADDR_BITS = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
   localparam int FMUL_LATENCY = fmul_latency(FIELD_BITS);
   localparam int LANE_DELAY = FMUL_LATENCY - MODADD_LATENCY;
@@ -77,7 +82,6 @@ module gv_reduce_engine
   localparam int TAG_W = $bits(res_tag_t);
   localparam int ZERO_CHUNKS = (FE + 63) / 64;
   localparam int OUTSTANDING_BITS = 8;
-  localparam int CONTEXT_BITS = $clog2(CONTEXTS);
 
   function automatic logic [RF_ADDR_BITS-1:0] rf_index(input logic [ADDR_BITS-1:0] addr);
     return RF_ADDR_BITS'({addr[ADDR_BITS-1:REG_BITS], 4'b0000}) | RF_ADDR_BITS'(addr[REG_BITS-1:0]);
@@ -109,23 +113,29 @@ module gv_reduce_engine
   assign sum_done = thread_done[SUM_ID];
 
   // PENDING BITS BY GROUP
-  // A segment chain names only its own groups. The join and sum contexts
-  // reach any group, through one mux of CONTEXTS * 2 inputs each.
+  // Each context sees only the groups it can reach, a few inputs at most.
   logic [3:0] group_pending[CONTEXTS*2];
 
   always_comb begin
     for (int g = 0; g < CONTEXTS * 2; g++) group_pending[g] = pending_q[(g/2)*16+(g%2)*4+:4];
   end
 
+  function automatic logic [3:0] reachable_pending(input int thread, input point_ref_t point,
+                                                   input logic [3:0] pending[CONTEXTS*2]);
+    logic [3:0] value;
+    logic named;
+    value = '0;
+    for (int i = 0; i < CONTEXTS * 2; i++) begin
+      named = {point.thread, point.group} == (THREAD_BITS + 1)'(i);
+      if (named && group_reachable(thread, SEGMENTS, i)) value = pending[i];
+    end
+    return value;
+  endfunction
+
   for (genvar t = 0; t < CONTEXTS; t++) begin : g_pending
     assign pending_temp[t] = pending_q[t*16+8+:8];
-    if (t < SEGMENTS) begin : g_own
-      assign pending_dst[t] = group_pending[t*2+int'(dst_ref[t].group)];
-      assign pending_src[t] = group_pending[t*2+int'(src_ref[t].group)];
-    end else begin : g_any
-      assign pending_dst[t] = group_pending[int'(dst_ref[t].thread)*2+int'(dst_ref[t].group)];
-      assign pending_src[t] = group_pending[int'(src_ref[t].thread)*2+int'(src_ref[t].group)];
-    end
+    assign pending_dst[t]  = reachable_pending(t, dst_ref[t], group_pending);
+    assign pending_src[t]  = reachable_pending(t, src_ref[t], group_pending);
   end
 
   for (genvar t = 0; t < CONTEXTS; t++) begin : g_thread
@@ -144,6 +154,7 @@ module gv_reduce_engine
         .total_init_i             (total_init_i),
         .convert_i                (convert_i),
         .retry_i                  (retry_i),
+        .reject_i                 (reject_i),
         .issue_req_o              (issue_req[t]),
         .issue_op_o               (issue_op[t]),
         .issue_grant_i            (issue_grant[t]),
@@ -227,30 +238,76 @@ module gv_reduce_engine
   end
 
   issue_op_t winner_op;
-  assign winner_op = issue_op[CONTEXT_BITS'(winner)];
+
+  always_comb begin
+    winner_op = '0;
+    for (int t = 0; t < CONTEXTS; t++) begin
+      winner_op = winner_op | (issue_op[t] & {$bits(issue_op_t) {winner == THREAD_BITS'(t)}});
+    end
+  end
 
   // REGISTER FILE
   // Four copies take the a, b, c and d reads of one op in the same cycle.
-  // Every result is written into all of them.
+  // Every result is written into all of them. Each copy is split into the
+  // segment contexts' registers and the 32 of the join and total contexts,
+  // so that both parts have a power-of-two depth.
   logic [FE-1:0] wb1_data_q;
   logic [FE-1:0] bank_rdata[OPERANDS];
-  logic wb_write;
+  logic [FE-1:0] segment_rdata[OPERANDS];
+  logic [FE-1:0] shared_rdata[OPERANDS];
+  logic [OPERANDS-1:0] shared_read_q;
+  logic wb_write, wb_shared;
 
-  assign wb_write = wb1_valid_q && !flush_i;
+  function automatic logic is_shared(input logic [ADDR_BITS-1:0] addr);
+    logic [THREAD_BITS-1:0] thread;
+    logic [REG_BITS-1:0] unused_reg;
+    {thread, unused_reg} = addr;
+    return int'(thread) >= SEGMENTS;
+  endfunction
+
+  function automatic logic [SEGMENT_RF_BITS-1:0] segment_index(input logic [ADDR_BITS-1:0] addr);
+    return SEGMENT_RF_BITS'(rf_index(addr));
+  endfunction
+
+  function automatic logic [SHARED_RF_BITS-1:0] shared_index(input logic [ADDR_BITS-1:0] addr);
+    return {addr[REG_BITS], addr[REG_BITS-1:0]};
+  endfunction
+
+  assign wb_write  = wb1_valid_q && !flush_i;
+  assign wb_shared = is_shared(wb1_tag_q.addr);
 
   for (genvar k = 0; k < OPERANDS; k++) begin : g_bank
     gv_ram_1r1w #(
         .WIDTH(FE),
-        .DEPTH(REGS)
-    ) u_bank (
+        .DEPTH(SEGMENT_REGS)
+    ) u_segment_bank (
         .clk_i  (clk_i),
-        .we_i   (wb_write),
-        .waddr_i(rf_index(wb1_tag_q.addr)),
+        .we_i   (wb_write && !wb_shared),
+        .waddr_i(segment_index(wb1_tag_q.addr)),
         .wdata_i(wb1_data_q),
-        .re_i   (issue_fire && winner_op.is_reg[k]),
-        .raddr_i(rf_index(winner_op.addr[k])),
-        .rdata_o(bank_rdata[k])
+        .re_i   (issue_fire && winner_op.is_reg[k] && !is_shared(winner_op.addr[k])),
+        .raddr_i(segment_index(winner_op.addr[k])),
+        .rdata_o(segment_rdata[k])
     );
+
+    gv_ram_1r1w #(
+        .WIDTH(FE),
+        .DEPTH(SHARED_REGS)
+    ) u_shared_bank (
+        .clk_i  (clk_i),
+        .we_i   (wb_write && wb_shared),
+        .waddr_i(shared_index(wb1_tag_q.addr)),
+        .wdata_i(wb1_data_q),
+        .re_i   (issue_fire && winner_op.is_reg[k] && is_shared(winner_op.addr[k])),
+        .raddr_i(shared_index(winner_op.addr[k])),
+        .rdata_o(shared_rdata[k])
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (issue_fire) shared_read_q[k] <= is_shared(winner_op.addr[k]);
+    end
+
+    assign bank_rdata[k] = shared_read_q[k] ? shared_rdata[k] : segment_rdata[k];
   end
 
   // FETCHED BUCKETS
@@ -535,6 +592,11 @@ module gv_reduce_engine
   logic fetch_busy_q;
   logic [SEG_ADDR_BITS-1:0] fetch_pick;
   logic fetch_pick_found, fetch_take;
+  logic [BUCKET_BITS-1:0] segment_fetch_bucket[SEGMENTS];
+
+  always_comb begin
+    for (int t = 0; t < SEGMENTS; t++) segment_fetch_bucket[t] = thread_fetch_bucket[t];
+  end
 
   // A new request is taken in the cycle the held one is accepted.
   assign fetch_take = fetch_pick_found && (!fetch_busy_q || fetch_ready_i) && !flush_i;
@@ -564,7 +626,7 @@ module gv_reduce_engine
       fetch_busy_q <= 1'b0;
     end else if (fetch_take) begin
       fetch_busy_q   <= 1'b1;
-      fetch_bucket_o <= thread_fetch_bucket[CONTEXT_BITS'(fetch_pick)];
+      fetch_bucket_o <= segment_fetch_bucket[fetch_pick];
       fetch_thread_o <= THREAD_BITS'(fetch_pick);
     end else if (fetch_ready_i) begin
       fetch_busy_q <= 1'b0;

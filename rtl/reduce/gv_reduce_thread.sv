@@ -3,7 +3,7 @@ module gv_reduce_thread
   import gv_pkg::*;
   import gv_reduce_pkg::*;
 #(
-    parameter int KIND = 0,  // 0 segment chain, 1 join and total, 2 sum of segment totals
+    parameter int KIND = 0,  // 0 segment chain, 1 join and total, 2 holder of the total's registers
     parameter int THREAD_ID = 0,
     parameter int SEGMENTS = 16,
     parameter int SEGMENT_BUCKETS = 256,
@@ -17,6 +17,7 @@ module gv_reduce_thread
     input logic total_init_i,
     input logic convert_i,
     input logic retry_i,
+    input logic reject_i,
 
     // ISSUE
     output logic             issue_req_o,
@@ -73,7 +74,8 @@ module gv_reduce_thread
   localparam int SUM_ID = SEGMENTS + 1;
   localparam int SEQ_COUNT_BITS = 16;
   localparam int INFLIGHT_BITS = 7;
-  localparam int SEG_INDEX_BITS = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
+  localparam int MERGE_LEVELS = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
+  localparam int LEVEL_BITS = $clog2(MERGE_LEVELS + 1);
 
   localparam point_ref_t OWN_G0 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b0};
   localparam point_ref_t OWN_G1 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b1};
@@ -99,7 +101,8 @@ module gv_reduce_thread
     SQ_NEXT_BUCKET,
     SQ_WEIGHT,
     SQ_WEIGHT_DOUBLE,
-    SQ_SUM_NEXT,
+    SQ_MERGE,
+    SQ_SUM_WAIT,
     SQ_CHECKPOINT,
     SQ_CHECKPOINT_COPY,
     SQ_HORNER,
@@ -119,6 +122,7 @@ module gv_reduce_thread
   point_ref_t dst_q, dst_d, src_q, src_d;
   logic [SEQ_COUNT_BITS-1:0] count_q, count_d;
   logic [SEQ_COUNT_BITS-1:0] gap_q, gap_d;  // empty buckets whose A += R is still owed
+  logic [LEVEL_BITS-1:0] level_q, level_d;
   logic running_q, running_d;
   upc_t pc_q, pc_d;
   logic z0_q, z1_q;
@@ -261,13 +265,43 @@ module gv_reduce_thread
     end
   end
 
-  // SEQUENCER
+  // IDENTITY FLAGS OF THE NAMED POINTS
   logic inf_dst, inf_src, inf_running_sum;
 
-  assign inf_dst = inf_i[int'(dst_q.thread)*2+int'(dst_q.group)];
-  assign inf_src = inf_i[int'(src_q.thread)*2+int'(src_q.group)];
+  function automatic logic inf_of(input point_ref_t point, input logic [CONTEXTS*2-1:0] flags);
+    logic value;
+    logic named;
+    value = 1'b0;
+    for (int i = 0; i < CONTEXTS * 2; i++) begin
+      named = {point.thread, point.group} == (THREAD_BITS + 1)'(i);
+      if (named && group_reachable(THREAD_ID, SEGMENTS, i)) value = flags[i];
+    end
+    return value;
+  endfunction
+
+  assign inf_dst = inf_of(dst_q, inf_i);
+  assign inf_src = inf_of(src_q, inf_i);
   assign inf_running_sum = inf_i[THREAD_ID*2];
 
+  // MERGE PARTNER
+  logic merge_last, partner_done;
+  logic [THREAD_BITS-1:0] partner;
+
+  always_comb begin
+    merge_last = 1'b1;
+    partner_done = 1'b0;
+    partner = '0;
+    for (int k = 0; k < MERGE_LEVELS; k++) begin
+      if (level_q == LEVEL_BITS'(k) && ((THREAD_ID >> k) & 1) == 0 &&
+          THREAD_ID + (1 << k) < SEGMENTS) begin
+        merge_last = 1'b0;
+        partner = THREAD_BITS'(THREAD_ID + (1 << k));
+        partner_done = segment_done_i[(THREAD_ID+(1<<k))%SEGMENTS];
+      end
+    end
+  end
+
+  // SEQUENCER
   always_comb begin
     state_d = state_q;
     return_d = return_q;
@@ -277,6 +311,7 @@ module gv_reduce_thread
     src_d = src_q;
     count_d = count_q;
     gap_d = gap_q;
+    level_d = level_q;
     running_d = running_q;
     pc_d = pc_q;
     result_inf_d = result_inf_q;
@@ -309,10 +344,7 @@ module gv_reduce_thread
               gap_d   = '0;
               state_d = SQ_STAGGER;
             end
-            KIND_SUM: begin
-              count_d = SEQ_COUNT_BITS'(1);
-              state_d = SQ_SUM_NEXT;
-            end
+            KIND_SUM:  state_d = SQ_SUM_WAIT;
             KIND_JOIN: state_d = SQ_CHECKPOINT;
             default:   ;
           endcase
@@ -419,7 +451,8 @@ module gv_reduce_thread
         if (count_q == SEG_BOTTOM) begin
           count_d = SEG_BOTTOM + gap_q;
           gap_d   = '0;
-          state_d = inf_running_sum ? SQ_DONE : SQ_WEIGHT;
+          level_d = '0;
+          state_d = inf_running_sum ? SQ_MERGE : SQ_WEIGHT;
         end else begin
           count_d = count_q - 1'b1;
           state_d = SQ_FETCH;
@@ -441,7 +474,7 @@ module gv_reduce_thread
       SQ_WEIGHT_DOUBLE: begin
         count_d = count_q >> 1;
         if (count_d == '0) begin
-          state_d = SQ_DONE;
+          state_d = SQ_MERGE;
         end else begin
           call_op_d = PT_DBL;
           dst_d = OWN_G0;
@@ -450,19 +483,22 @@ module gv_reduce_thread
         end
       end
 
-      // SUM OF SEGMENT TOTALS INTO SEGMENT 0, IN FINISHING ORDER
-      SQ_SUM_NEXT: begin
-        if (count_q == SEQ_COUNT_BITS'(SEGMENTS)) begin
+      // Segment totals meet in a binary tree, and segment 0 ends with the
+      // window sum.
+      SQ_MERGE: begin
+        if (merge_last) begin
           state_d = SQ_DONE;
-        end else if (segment_done_i[0] && segment_done_i[count_q[SEG_INDEX_BITS-1:0]]) begin
-          count_d = count_q + 1'b1;
+        end else if (partner_done) begin
+          level_d = level_q + 1'b1;
           call_op_d = PT_ADD;
-          dst_d = SEG0_G1;
-          src_d = '{thread: THREAD_BITS'(count_q), group: 1'b1};
-          return_d = SQ_SUM_NEXT;
+          dst_d = OWN_G1;
+          src_d = '{thread: partner, group: 1'b1};
+          return_d = SQ_MERGE;
           state_d = SQ_CALL;
         end
       end
+
+      SQ_SUM_WAIT: if (segment_done_i[0]) state_d = SQ_DONE;
 
       // CHECKPOINT AND HORNER STEP
       // These run beside the segment chains because they need only the total.
@@ -536,7 +572,9 @@ module gv_reduce_thread
         result_inf_d = 1'b0;
         conv_fail_d  = 1'b0;
         conv_redo_d  = 1'b0;
-        if (convert_i) begin
+        // A rejected total is never converted, so that its retry starts at once
+        // and no single inversion sees it.
+        if (convert_i && !reject_i) begin
           call_op_d = PT_CONV;
           dst_d = TOTAL;
           return_d = SQ_CONVERT_DONE;
@@ -590,6 +628,7 @@ module gv_reduce_thread
       src_q <= OWN_G0;
       count_q <= '0;
       gap_q <= '0;
+      level_q <= '0;
       running_q <= 1'b0;
       pc_q <= '0;
       result_inf_q <= 1'b0;
@@ -605,6 +644,7 @@ module gv_reduce_thread
       src_q <= src_d;
       count_q <= count_d;
       gap_q <= gap_d;
+      level_q <= level_d;
       running_q <= running_d;
       pc_q <= pc_d;
       result_inf_q <= result_inf_d;
@@ -624,9 +664,12 @@ module gv_reduce_thread
 
   `GV_ASSERT(thread_grant_requested, issue_grant_i |-> issue_req_o)
   `GV_ASSERT(thread_inflight_bound, inflight_q != '1)
+  `GV_ASSERT(thread_dst_reachable, !running_q || group_reachable(
+             THREAD_ID, SEGMENTS, int'({dst_q.thread, dst_q.group})))
+  `GV_ASSERT(thread_src_reachable, !running_q || group_reachable(
+             THREAD_ID, SEGMENTS, int'({src_q.thread, src_q.group})))
   if (KIND == KIND_SEGMENT) begin : g_own_groups
     `GV_ASSERT(thread_own_dst, dst_q.thread == THREAD_BITS'(THREAD_ID) || !running_q)
-    `GV_ASSERT(thread_own_src, src_q.thread == THREAD_BITS'(THREAD_ID) || !running_q)
   end else begin : g_no_fetch
     `GV_ASSERT(thread_fetch_only_segments, !fetch_valid_o)
   end
