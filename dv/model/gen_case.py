@@ -28,9 +28,12 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         passes; MUL 1 for a multiplier result, 0 for a bucket entry;
                                         FROM 0 counts from the pass's first read, 1 from accum_done,
                                         2 from the upset listed before it, whose bucket it takes
-                                        and which it must meet before accum_done (MODE 1 only);
+                                        and which it must meet before accum_done (MODE 1 only),
+                                        3 from single inversion BUCKET of the reduction (MUL only);
                                         MODE 0 takes the N-th write of BUCKET or the N-th result of
-                                        CLIENT, MODE 1 the first chance N cycles on; BUCKET -1-K
+                                        CLIENT, MODE 1 the first chance N cycles on, MODE 2 (MUL
+                                        only) the result at N per mille of the reduction results
+                                        of the last clean pass of the same window; BUCKET -1-K
                                         takes the K-th occupied bucket, CLIENT -1 any client; BIT1
                                         -1 for one bit (decimal)
   act KIND SEQ PASS EVENT DELAY HOLD VALUE
@@ -66,7 +69,7 @@ RESP_CODES = {"SLVERR": 2, "DECERR": 3}
 STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTED": 4, "PERM_FAULT": 5}
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
 ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
-UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
+UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2, "inversion": 3}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
 
@@ -276,8 +279,14 @@ class CaseWriter:
             origin = UPSET_ORIGINS[upset.get("from", "read")]
             if origin == 2 and not by_cycle:
                 raise ValueError("an upset that follows another needs a cycle offset")
-            self.emit("upset", seq, upset["pass"], int(mul), origin,
-                      int(by_cycle), upset["cycle"] if by_cycle else upset["nth"], bucket,
+            mode, count = (1, upset["cycle"]) if by_cycle else (0, upset.get("nth"))
+            if "share" in upset:
+                mode, count = 2, upset["share"]
+            if (mode == 2 or origin == 3) and not mul:
+                raise ValueError("only a multiplier upset takes a share or an inversion")
+            if origin == 3:
+                bucket = upset.get("inversion", 1)
+            self.emit("upset", seq, upset["pass"], int(mul), origin, mode, count, bucket,
                       upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
 
     def write_job(self, job, slot, check, aborted):

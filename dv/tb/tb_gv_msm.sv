@@ -391,6 +391,7 @@ module tb_gv_msm;
   longint unsigned reduce_last_result = 0;
 
   function automatic void reduce_close(input string what);
+    if (reduce_open) upset_rule_record();
     if (reduce_open)
       $display(
           "REDUCE pass=%0d cycles=%0d until=%s results=%0d,%0d,%0d,%0d,%0d longest_gap=%0d before=%0d",
@@ -472,6 +473,8 @@ module tb_gv_msm;
     bit               from_accum;      // counted from accum_done, else from the pass's first read
     bit               follows;         // N cycles after the upset listed before it, on its bucket
     bit               by_cycle;        // N is a cycle offset, else the N-th write or result
+    bit               by_share;        // N per mille of a clean pass's reduction results
+    bit               after_inversion; // results counted after single inversion BUCKET of the pass
     int               n;
     int               bucket;          // -1 - K picks the K-th occupied bucket, modulo their number
     int               client;          // -1 for any multiplier client
@@ -487,10 +490,60 @@ module tb_gv_msm;
   upset_t upsets[$];
   logic [FE-1:0] mul_forced;
 
+  // UPSET TARGETS BY RULE
+  // A multiplier upset can name its result by a rule that holds for any number of results: a
+  // share (per mille) of the reduction results of the last clean pass of the same window, or the
+  // N-th result after the K-th single inversion of the pass (the conversion and its redo).
+  int clean_results[int];  // by window
+  int inversions_seen = 0;
+
+  function automatic int running_window();
+    int seq = current_seq;
+    if (seq < 0 || !passes_seen.exists(seq) || passes_seen[seq] == 0) return -1;
+    if (job_status[seq] != 0 || job_check[seq] == 0) return -1;
+    return pass_window[pass_base[seq]+passes_seen[seq]-1];
+  endfunction
+
+  function automatic void upset_rule_record();
+    int window = running_window();
+    if (window >= 0 && !job_upset[current_seq]) clean_results[window] = reduce_results[FC_REDUCE];
+  endfunction
+
+  function automatic bit upset_rule_live(input int i);
+    if (upsets[i].after_inversion && inversions_seen != upsets[i].bucket) return 1'b0;
+    if (upsets[i].by_share) begin
+      int window = running_window();
+      if (window < 0 || !clean_results.exists(window)) begin
+        mismatch($sformatf("job %0d: no clean pass of window %0d to place upset %0d", current_seq,
+                           window, i));
+        upsets[i].done = 1'b1;
+        return 1'b0;
+      end
+      upsets[i].n = (clean_results[window] * upsets[i].n + 999) / 1000;
+      if (upsets[i].n < 1) upsets[i].n = 1;
+      upsets[i].by_share = 1'b0;
+      $display("NOTE upset %0d aims at reduction result %0d of %0d in window %0d", i, upsets[i].n,
+               clean_results[window], window);
+    end
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || dut.accum_done) inversions_seen = 0;
+    else if (dut.u_reduce.sinv_rsp_valid_i) inversions_seen++;
+  end
+
+  // A single inversion must never start on a window total that failed its acceptance test. This
+  // copy of the design's own check stays on while upsets hold the design's checks off.
+  tb_no_rejected_inversion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dut.u_reduce.sinv_req_valid_o |-> !dut.u_reduce.fail_q)
+  else mismatch("a single inversion started on a rejected window total");
+
   function automatic bit upset_live(input int i);
     if (upsets[i].follows && (i == 0 || !upsets[i-1].done)) return 1'b0;
     return !upsets[i].done && upsets[i].seq == current_seq && upsets[i].pass == job_pass &&
-        (upsets[i].from_accum ? in_reduce : (pass_read_seen || in_reduce));
+        (upsets[i].from_accum ? in_reduce : (pass_read_seen || in_reduce)) && upset_rule_live(i);
   endfunction
 
   function automatic longint unsigned upset_origin(input int i);
@@ -1176,9 +1229,11 @@ module tb_gv_msm;
     upset.seq = n[0];
     upset.pass = n[1];
     upset.mul = n[2] != 0;
-    upset.from_accum = n[3] == 1;
+    upset.from_accum = n[3] == 1 || n[3] == 3;
     upset.follows = n[3] == 2;
-    upset.by_cycle = n[4] != 0;
+    upset.after_inversion = n[3] == 3;
+    upset.by_cycle = n[4] == 1;
+    upset.by_share = n[4] == 2;
     upset.n = n[5];
     upset.bucket = n[6];
     upset.client = n[7];
