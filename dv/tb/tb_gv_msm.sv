@@ -449,15 +449,15 @@ module tb_gv_msm;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n || dut.accum_done) inversions_seen = 0;
-    else if (dut.u_reduce.sinv_rsp_valid_i) inversions_seen++;
+    if (!rst_n || u_harness.dut.accum_done) inversions_seen = 0;
+    else if (u_harness.dut.u_reduce.sinv_rsp_valid_i) inversions_seen++;
   end
 
   // A single inversion must never start on a window total that failed its acceptance test. This
   // copy of the design's own check stays on while upsets hold the design's checks off.
   tb_no_rejected_inversion :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dut.u_reduce.sinv_req_valid_o |-> !dut.u_reduce.fail_q)
+                   u_harness.dut.u_reduce.sinv_req_valid_o |-> !u_harness.dut.u_reduce.fail_q)
   else mismatch("a single inversion started on a rejected window total");
 
   function automatic bit upset_live(input int i);
