@@ -249,14 +249,23 @@ point that must be parked needs a free entry, and the store holds
 Reduction
 ---------
 
-Segment ``s`` of ``S = 16`` covers buckets ``s*L`` to ``s*L + L - 1`` with
-``L = BUCKETS / S``. Its running sum ``R_s`` takes the buckets from the top of
-the segment down (mixed XYZZ additions) and its total ``A_s`` adds ``R_s``
-after each occupied bucket. The weight that is still owed below the lowest
-occupied bucket is applied to ``R_s`` by doubling, so each segment yields
-``sum over its buckets of (b + 1) * B_b`` and the window sum is the sum of the
-segment totals. Bucket reads of an empty bucket return zero data. ECC events
-are counted per corrected or uncorrectable word.
+Segment ``s`` of ``S = 32`` covers buckets ``s*L`` to ``s*L + L - 1`` with
+``L = BUCKETS / S`` (``S = BUCKETS`` below 32 buckets). Its running sum
+``R_s`` takes the buckets from the top of the segment down (mixed XYZZ
+additions) and its total ``A_s`` adds ``R_s`` after each occupied bucket. The
+weight that is still owed below the lowest occupied bucket is applied to
+``R_s`` by doubling, so each segment yields ``sum over its buckets of
+(b + 1) * B_b``. The segment totals then meet in a binary tree: at level
+``k`` segment ``s`` adds in the total of segment ``s + 2^k`` while the low
+``k + 1`` bits of ``s`` are zero, and segment 0 ends with the window sum.
+
+The segment chains share one issue port into the multiplier, in round-robin
+order. A mixed addition takes 11 products and a full addition 15, because
+``PPP + 2Q`` is formed as ``(P + X1) * PP + Q``. With 32 chains the latency
+of one chain's dependent products is covered by the work of the others, so
+the multiplier takes a reduction product in almost every cycle until the
+tree and the conversion at the end. Bucket reads of an empty bucket return
+zero data. The total of a window that failed is not converted.
 
 Multiplier
 ----------
@@ -337,8 +346,8 @@ of 256.
      - 4,096 entries of 864 bits (12 SEC-DED words)
      - one access per cycle, about 0.45 on average during accumulation
    * - gv_reduce
-     - chain registers
-     - 4 x 288 x 381 bits
+     - chain registers, segment and shared parts
+     - 4 x (512 + 32) x 381 bits
      - one write and one read each
 
 Counters and scrubbing
