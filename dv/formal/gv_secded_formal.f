@@ -1,0 +1,6 @@
++incdir+../../rtl/include
+../../rtl/gv_pkg.sv
+../../rtl/reduce/gv_reduce_pkg.sv
+../../rtl/reduce/gv_secded_enc.sv
+../../rtl/reduce/gv_secded_dec.sv
+tb_gv_secded_formal.sv
