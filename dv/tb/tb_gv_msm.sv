@@ -177,19 +177,32 @@ module tb_gv_msm;
   endtask
 
   // HOST DRIVER
-  // BREADY and RREADY stay high. Dropping one at the end of an access and raising it again for
-  // the next in the same time step lost the raise under Verilator, so a write response was never
-  // taken and the register port stalled.
   initial begin
     s_awvalid = 1'b0;
     s_wvalid  = 1'b0;
-    s_bready  = 1'b1;
+    s_bready  = 1'b0;
     s_arvalid = 1'b0;
-    s_rready  = 1'b1;
+    s_rready  = 1'b0;
     s_awaddr  = '0;
     s_araddr  = '0;
     s_wdata   = '0;
     s_wstrb   = '0;
+  end
+
+  // BREADY and RREADY are driven only by this process, once a clock. Verilator commits two
+  // nonblocking writes of one variable in one time step in the order of the statements in the
+  // code, not in the order they ran, so a ready that one access dropped and the next raised in
+  // the same step stayed low.
+  int ready_percent = 50;  // chance of each ready being high in a cycle
+
+  initial begin
+    if ($value$plusargs("ready_percent=%d", ready_percent))
+      ready_percent = ready_percent < 10 ? 10 : (ready_percent > 100 ? 100 : ready_percent);
+  end
+
+  always @(posedge clk) begin
+    s_bready <= $urandom_range(99) < ready_percent;
+    s_rready <= $urandom_range(99) < ready_percent;
   end
 
   task automatic reg_write(input int unsigned addr, input int unsigned data);
@@ -208,9 +221,8 @@ module tb_gv_msm;
         s_wvalid <= 1'b0;
       end
     join
-    while (!s_bvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_bvalid && s_bready));
     if (s_bresp != RESP_OKAY) mismatch($sformatf("register write %h answered %0d", addr, s_bresp));
-    @(posedge clk);
   endtask
 
   task automatic reg_read(input int unsigned addr, output int unsigned data);
@@ -218,10 +230,9 @@ module tb_gv_msm;
     s_arvalid <= 1'b1;
     do @(posedge clk); while (!s_arready);
     s_arvalid <= 1'b0;
-    while (!s_rvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_rvalid && s_rready));
     data = s_rdata;
     if (s_rresp != RESP_OKAY) mismatch($sformatf("register read %h answered %0d", addr, s_rresp));
-    @(posedge clk);
   endtask
 
   // From a random start state the internal reset may see no falling edge, so flops only clear
@@ -387,24 +398,25 @@ module tb_gv_msm;
 
   // UPSETS
   typedef struct {
-    int               seq;
-    int               pass;
-    bit               mul;             // multiplier result, else bucket entry
-    bit               from_accum;      // counted from accum_done, else from the pass's first read
-    bit               follows;         // N cycles after the upset listed before it, on its bucket
-    bit               by_cycle;        // N is a cycle offset, else the N-th write or result
-    bit               by_share;        // N per mille of a clean pass's reduction results
-    bit               after_inversion; // results counted after single inversion BUCKET of the pass
-    int               n;
-    int               bucket;          // -1 - K picks the K-th occupied bucket, modulo their number
-    int               client;          // -1 for any multiplier client
-    int               bit0;
-    int               bit1;            // -1 for a single-bit upset
-    bit               done;
-    int               count;
+    int seq;
+    int pass;
+    bit mul;  // multiplier result, else bucket entry
+    bit landing;  // fetch RAM word, bucket 0 scalar, 1 point beat 0, 2 hold, 3 operand
+    bit from_accum;  // counted from accum_done, else from the pass's first read
+    bit follows;  // N cycles after the upset listed before it, on its bucket
+    bit by_cycle;  // N is a cycle offset, else the N-th write or result
+    bit by_share;  // N per mille of a clean pass's reduction results
+    bit after_inversion;  // results counted after single inversion BUCKET of the pass
+    int n;
+    int bucket;  // -1 - K picks the K-th occupied bucket, modulo their number
+    int client;  // -1 for any multiplier client
+    int bit0;
+    int bit1;  // -1 for a single-bit upset
+    bit done;
+    int count;
     logic [72*BW-1:0] last;
-    longint unsigned  applied;
-    int               applied_bucket;
+    longint unsigned applied;
+    int applied_bucket;
   } upset_t;
 
   upset_t upsets[$];
@@ -509,7 +521,51 @@ module tb_gv_msm;
       if (!rst_n) continue;
       for (int i = 0; i < upsets.size(); i++) begin
         if (!upset_live(i)) continue;
-        if (!upsets[i].mul) begin
+        if (upsets[i].landing) begin
+          // Flip the word one cycle after its write lands, before it can be read out.
+          automatic bit written;
+          automatic int slot;
+          case (upsets[i].bucket)
+            0: begin
+              written = u_harness.dut.u_ingest.u_land.u_scalar_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_land.u_scalar_ram.waddr_i);
+            end
+            1: begin
+              written = u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.waddr_i);
+            end
+            2: begin
+              written = u_harness.dut.u_ingest.u_curve.u_elem_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_curve.u_elem_ram.waddr_i);
+            end
+            default: begin
+              written = u_harness.dut.u_ingest.u_curve.u_operand_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_curve.u_operand_ram.waddr_i);
+            end
+          endcase
+          if (!written) continue;
+          upsets[i].count++;
+          if (upsets[i].count < upsets[i].n) continue;
+          @(negedge clk);
+          case (upsets[i].bucket)
+            0:
+            u_harness.dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0];
+            1:
+            u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0];
+            2:
+            u_harness.dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0];
+            default:
+            u_harness.dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0];
+          endcase
+          upset_applied(i, $sformatf(
+                        "landing ram=%0d slot=%0d bit=%0d", upsets[i].bucket, slot, upsets[i].bit0
+                        ));
+          break;
+        end else if (!upsets[i].mul) begin
           automatic int b = upsets[i].bucket;
           logic [72*BW-1:0] entry;
           if (!upsets[i].by_cycle) begin
@@ -576,7 +632,8 @@ module tb_gv_msm;
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_harness.m_arvalid && (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT) && !pass_read_seen) begin
+      if (u_harness.m_arvalid && !pass_read_seen &&
+          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT)) begin
         pass_read_seen = 1'b1;
         pass_first_read = cycle;
         in_reduce = 1'b0;
@@ -586,7 +643,7 @@ module tb_gv_msm;
         u_harness.u_mem.restart_peak();
         foreach (upsets[i]) begin
           if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
-            upsets[i].count = upsets[i].mul ? 0 : -1;
+            upsets[i].count = (upsets[i].mul || upsets[i].landing) ? 0 : -1;
         end
         reduce_close("read");
         host_event(EV_READ, current_seq, job_pass);
@@ -782,6 +839,7 @@ module tb_gv_msm;
     int bad = 0;
     int retries;
     bit result_bad = 1'b0;
+    bit refused;  // bad input as the model has it, reached after an upset
 
     for (int i = 0; i < RECORD_BEATS; i++)
       seen[i] = u_harness.u_mem.read_beat(addr + i * BEAT_BYTES);
@@ -793,9 +851,10 @@ module tb_gv_msm;
         mismatch($sformatf("job %0d: an upset for pass %0d was never applied", seq, upsets[i].pass
                  ));
     if (job_outcome[seq] != OUT_EXACT) retry_mask[8*REC_RETRIES+:32] = '1;
+    refused = status == header("ST_BAD_INPUT") && status == job_status[seq];
 
-    // OK RECORD AS THE MODEL HAS IT
-    if (job_outcome[seq] == OUT_EXACT || status == 0) begin
+    // RECORD AS THE MODEL HAS IT
+    if (job_outcome[seq] == OUT_EXACT || status == 0 || refused) begin
       for (int i = 0; i < RECORD_BEATS; i++) begin
         logic [AXI_DATA_BITS-1:0] want = rec_beat[seq*RECORD_BEATS+i];
         logic [AXI_DATA_BITS-1:0] mask = '1;
@@ -814,6 +873,7 @@ module tb_gv_msm;
     if (job_outcome[seq] != OUT_EXACT) begin
       int outcome;
       if (status == 0) outcome = result_bad ? OUT_ANY : retries == 0 ? OUT_CORRECTED : OUT_RETRIED;
+      else if (refused) outcome = retries == 0 ? OUT_CORRECTED : OUT_RETRIED;
       else if (status == header("ST_PERM_FAULT")) begin
         outcome = OUT_FLAGGED;
         bad = 0;
@@ -1151,7 +1211,8 @@ module tb_gv_msm;
     upset_t upset;
     upset.seq = n[0];
     upset.pass = n[1];
-    upset.mul = n[2] != 0;
+    upset.mul = n[2] == 1;
+    upset.landing = n[2] == 2;
     upset.from_accum = n[3] == 1 || n[3] == 3;
     upset.follows = n[3] == 2;
     upset.after_inversion = n[3] == 3;
@@ -1362,6 +1423,56 @@ module tb_gv_msm;
         end
         default: finish_test($sformatf("unknown line '%s' in the case file", word));
       endcase
+    end
+  end
+
+  // ADDER METADATA UPSETS
+  // +padd_upset=SEQ,PASS,NTH,BIT[/SEQ,PASS,NTH,BIT ..] flips bit BIT of the metadata word (entry,
+  // bucket, kind, then check bits, from bit 0) that the NTH operand write of pass PASS of job SEQ
+  // puts into the adder's operand store. The bit flips at the falling edge after the write.
+  localparam int INFO_WORD_BITS = gv_padd_pkg::INFO_WORD_BITS;
+  localparam int PADD_ROW_BITS = 3 * FE + INFO_WORD_BITS;
+
+  initial begin : padd_upset_engine
+    string spec, piece;
+    int upset_seq[$], upset_pass[$], upset_nth[$], upset_bit[$];
+    int fields[4];
+    int read, start, count, row;
+    logic [PADD_ROW_BITS-1:0] word;
+
+    if ($value$plusargs("padd_upset=%s", spec)) begin
+      start = 0;
+      for (int i = 0; i <= spec.len(); i++) begin
+        if (i == spec.len() || spec[i] == "/") begin
+          piece = spec.substr(start, i - 1);
+          read  = $sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]);
+          if (read != 4 || fields[2] < 1 || fields[3] < 0 || fields[3] >= INFO_WORD_BITS)
+            finish_test($sformatf("bad +padd_upset=%s", spec));
+          upset_seq.push_back(fields[0]);
+          upset_pass.push_back(fields[1]);
+          upset_nth.push_back(fields[2]);
+          upset_bit.push_back(fields[3]);
+          start = i + 1;
+        end
+      end
+      foreach (upset_seq[k]) begin
+        count = 0;
+        forever begin
+          @(negedge clk);
+          if (current_seq != upset_seq[k] || job_pass != upset_pass[k]) count = 0;
+          else if (u_harness.dut.u_padd.u_operand_ram.we_i) count++;
+          if (count == upset_nth[k]) break;
+        end
+        row = int'(u_harness.dut.u_padd.u_operand_ram.waddr_i);
+        @(negedge clk);
+        word = u_harness.dut.u_padd.u_operand_ram.mem[row];
+        word[3*FE+upset_bit[k]] = ~word[3*FE+upset_bit[k]];
+        u_harness.dut.u_padd.u_operand_ram.mem[row] = word;
+        job_upset[current_seq] = 1'b1;
+        pass_upset = 1'b1;
+        $display("UPSET job=%0d pass=%0d cycle=%0d adder metadata row=%0d bit=%0d", current_seq,
+                 job_pass, cycle, row, upset_bit[k]);
+      end
     end
   end
 
