@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Runs the formal proofs and covers side by side, then the simulation twins; fails unless all pass.
+# Runs the scheduler's and the SEC-DED decoder's proofs side by side, then the simulation twins; fails unless all pass.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="$root/build/formal"
-# Each job is a .sby file and one of its tasks.
-jobs=(gv_sched.sby:bmc_narrow gv_sched.sby:bmc_fair gv_sched.sby:cover gv_sched.sby:bmc)
+# Each job is a .sby file and one of its tasks, or the file alone where it has none.
+jobs=(gv_sched.sby:bmc_narrow gv_secded.sby gv_sched.sby:bmc_fair gv_sched.sby:cover gv_sched.sby:bmc)
 seeds=(1 2 3 4)
 twins=1
 
@@ -34,11 +34,12 @@ for job in "${jobs[@]+"${jobs[@]}"}"; do
     running=$((running - 1))
   fi
   file="${job%%:*}"
-  task="${job##*:}"
-  name="${file%.sby}_$task"
+  task=""
+  [ "$file" = "$job" ] || task="${job#*:}"
+  name="${file%.sby}${task:+_$task}"
   (
     start=$(date +%s)
-    sby -f --prefix "$build/${file%.sby}" "$file" "$task" >"$build/$name.log" 2>&1
+    sby -f --prefix "$build/${file%.sby}" "$file" ${task:+"$task"} >"$build/$name.log" 2>&1
     rc=$?
     result=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build/$name.log" | tail -1)
     elapsed=$(( $(date +%s) - start ))
@@ -78,6 +79,19 @@ for seed in "${seeds[@]+"${seeds[@]}"}"; do
     failures=$((failures + 1))
   fi
 done
+
+if [ "$twins" -eq 1 ]; then
+  log="$build/sim_secded.log"
+  tools/sim.sh --build "$build/sim_secded" --top tb_gv_secded_formal --seed 1 \
+    -f dv/formal/gv_secded_formal.f >"$log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    echo "twins secded: PASS"
+  else
+    echo "twins secded: FAIL (rc $rc), see $log"
+    failures=$((failures + 1))
+  fi
+fi
 
 [ "$failures" -eq 0 ] || { echo "$failures check(s) failed"; exit 1; }
 echo "all checks passed"
