@@ -7,6 +7,11 @@ that meet on the same state, full queues, errors and resets in mid-operation,
 and the budgets. The table keeps every finding, its fix and what covers it
 now. Test names are cases in ``dv/tests/cases`` unless another place is named.
 
+DR1 to DR8 come from the first review. DR9 to DR12 come from a second reading
+of the plan and the requirements, made after the design was built, and each
+was checked against the RTL with the cases named. Two of them held for the
+plan but were already handled by the design.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 28 24
@@ -108,3 +113,55 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
        kept as the requirement's ceiling.
      - unit_finv_bls_b16 and unit_finv_bls_b256 (1,170 cycles per single
        inversion, 1,134 in the inverter core), rate_uniform_bls
+   * - DR9
+     - The collision store is full and a fresh point finds its bucket busy
+       with no parked point. If that lookup waited in the in-order table
+       stage, the releases and re-entries queued behind it could never free
+       an entry, and the pass would hang.
+     - blocker
+     - Already handled. The table stage never stalls. The point leaves it and
+       waits in its lookup context until an entry is freed, releases issue in
+       the cycle they arrive and need no context, fresh points hold at most
+       seven of the eight contexts, and a waiting context does not keep the
+       open batch from closing.
+     - store_full_small (24-entry store, full for 11,723 cycles),
+       store_top_window_bls, ``make formal`` (progress properties bounded to
+       depth 20 in a fair environment) and their simulation twins. The
+       store_fill_* cases add backpressure, stops and aborts on heavily
+       loaded stores, but peak below a full store
+   * - DR10
+     - An upset result (x, y') meets a parked or stored point with the same x
+       and another y. The window is marked failed, but if neither the store
+       entries nor the bucket's busy bit were released, the pass would never
+       end and the retry would never start.
+     - major
+     - Already handled. The outcome ends like a cancellation: a pair frees
+       the parked entry, and a bucket is written back unchanged so that its
+       write lands and clears the busy bit. The window stays failed and is
+       rerun.
+     - upset_equal_x_paths (both paths), upset_equal_x_four,
+       upset_equal_x_parked, upset_equal_x_many, upset_store_fill_toy64
+   * - DR11
+     - A bit flips in a stored scalar, point word, bucket index, sign or
+       store entry (landing RAM, on-curve hold buffer, scheduler tables,
+       adder slot metadata). The point goes to the wrong bucket, every
+       partial sum stays on the curve, and a wrong sum is reported as good.
+     - blocker
+     - Word parity on the landing beats, the hold buffer and the on-curve
+       operands. Parity on every index, entry, kind and store word of the
+       scheduler. A SEC-DED code on the adder's slot metadata, and parity on
+       its handles and tags. Any error fails the window, which is retried,
+       and a landing parity error never turns a good element into bad input.
+     - landing_upset_toy, landing_upset_bls, landing_upset_bad_input,
+       upset_sched_parity, upset_padd_meta, unit_padd_code
+   * - DR12
+     - A job of one element whose arrays end at the last 512 bytes of a
+       mapped page. If the fetch always read 16 elements, the reads past the
+       array would get DECERR and the valid job would be refused.
+     - major
+     - Already handled. The last group's bursts are cut to the beats that
+       hold elements below the count. The interface specification now states
+       exactly which bytes of each array are read.
+     - fetch_end_count1_toy64, fetch_end_count1_bls, fetch_end_counts_toy64,
+       fetch_end_counts_bls, fetch_end_toy128, with only the array bytes
+       mapped
