@@ -9,8 +9,8 @@ now. Test names are cases in ``dv/tests/cases`` unless another place is named.
 
 DR1 to DR8 come from the first review. DR9 to DR12 come from a second reading
 of the plan and the requirements, made after the design was built, and each
-was checked against the RTL with the cases named. Two of them held for the
-plan but were already handled by the design.
+was checked against the RTL with the cases named. DR9, DR10 and DR12 held
+for the plan as written, and the design already handled them.
 
 .. list-table::
    :header-rows: 1
