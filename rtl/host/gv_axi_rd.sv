@@ -81,9 +81,11 @@ module gv_axi_rd
       .count_o    (queue_count)
   );
 
-  assign m_axi_arid_o = queue_out.id;
+  // ID and length are held at zero while ARVALID is low, because the queue's
+  // storage is not reset and these are control fields of the port.
+  assign m_axi_arid_o = m_axi_arvalid_o ? queue_out.id : '0;
   assign m_axi_araddr_o = queue_out.addr;
-  assign m_axi_arlen_o = queue_out.len;
+  assign m_axi_arlen_o = m_axi_arvalid_o ? queue_out.len : '0;
   assign m_axi_arsize_o = 3'd5;
   assign m_axi_arburst_o = 2'b01;
   assign m_axi_arcache_o = 4'b0011;
