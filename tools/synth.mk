@@ -42,7 +42,7 @@ synth:
 	$(call SYNTH_RUN,gv_msm,gv_msm,,$(SYNTH_KEEP),$(SYNTH_INSTANCES))
 
 synth-f96:
-	$(call SYNTH_RUN,gv_msm_f96,gv_msm_f96,syn/gv_msm_f96.sv,$(SYNTH_KEEP),$(addprefix u_msm.,$(SYNTH_INSTANCES)))
+	$(call SYNTH_RUN,gv_msm_f96,gv_msm_f96,syn/gv_msm_f96.sv,$(SYNTH_KEEP) -equivalence 1,$(addprefix u_msm.,$(SYNTH_INSTANCES)))
 
 # Each unit alone and flat inside. Its submodules are built across their
 # borders as in the full build, and the report groups paths by the flat names.

@@ -1,5 +1,5 @@
 # ARGUMENTS
-set options [dict create top "" out "" f "" sdc "" threads 1 effort medium]
+set options [dict create top "" out "" f "" sdc "" threads 1 effort medium equivalence 0]
 set defines {}
 set params {}
 set keeps {}
@@ -94,7 +94,13 @@ foreach param $params {
 }
 read_rtl {*}$read_args {*}$sources
 
-set_design_rules -same_polarity
+# A build for the equivalence check keeps macros that nothing reads, because
+# the reference keeps every box of the text and pairs them by name.
+if {[dict get $options equivalence]} {
+  set_design_rules -same_polarity -keep_macros
+} else {
+  set_design_rules -same_polarity
+}
 set_reset_inputs rst_ni
 if {[llength $keeps] > 0} {
   set_keep_hierarchy {*}$keeps
@@ -110,7 +116,16 @@ read_sdc [dict get $options sdc]
 # here instead of being left to placement, so that this timing counts them.
 set_layout_estimate -figures {aim 0.9 hand_over 0 pin_trees 8}
 
-synthesize -effort [dict get $options effort]
+# The stages and the reference are what the equivalence check reads. The
+# stages do not change the netlist.
+set synth_args [list -effort [dict get $options effort]]
+if {[dict get $options equivalence]} {
+  lappend synth_args -stages $out/stages
+}
+synthesize {*}$synth_args
+if {[dict get $options equivalence]} {
+  write_reference -findings $out/ref_findings.txt $out/ref.v
+}
 
 # REPORTS
 report_results > $out/results.rpt
