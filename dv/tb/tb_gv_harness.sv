@@ -51,6 +51,10 @@ module tb_gv_harness
   logic [AXI_DATA_BITS-1:0] m_wdata, m_rdata;
   logic [AXI_STRB_BITS-1:0] m_wstrb;
 
+`ifdef GV_NETLIST
+  // The netlist of the layout build has its parameters bound.
+  gv_msm_f96 dut (
+`else
   gv_msm #(
       .FIELD_BITS (FIELD_BITS),
       .SCALAR_BITS(SCALAR_BITS),
@@ -64,6 +68,7 @@ module tb_gv_harness
       .B3_MONT    (B3_MONT),
       .R_ORDER    (R_ORDER)
   ) dut (
+`endif
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .s_axil_awvalid_i(s_axil_awvalid_i),

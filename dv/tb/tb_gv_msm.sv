@@ -327,6 +327,9 @@ module tb_gv_msm;
     reduce_open = 1'b0;
   endfunction
 
+`ifndef GV_NETLIST
+  // The netlist of the layout build has no inner names, so the probes of the multiplier
+  // results, the buckets and the upset engine are left out under GV_NETLIST.
   always @(posedge clk) begin
     if (reduce_open && rst_n) begin
       for (int i = 0; i < FMUL_CLIENTS; i++)
@@ -340,6 +343,7 @@ module tb_gv_msm;
       end
     end
   end
+`endif
 
   // HOST ACTIONS
   localparam int ACT_ABORT = 0;
@@ -433,6 +437,7 @@ module tb_gv_msm;
              cycle - upset_origin(i), what);
   endfunction
 
+`ifndef GV_NETLIST
   function automatic int pick_occupied(input int draw);
     int count = 0;
     for (int b = 0; b < NB; b++) count += u_harness.dut.u_reduce.occupied_q[b];
@@ -520,6 +525,8 @@ module tb_gv_msm;
     end
   end
 
+`endif
+
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
@@ -538,7 +545,9 @@ module tb_gv_msm;
         reduce_close("read");
         host_event(EV_READ, current_seq, job_pass);
       end
+`ifndef GV_NETLIST
       if (pass_read_seen && !in_reduce && |u_harness.dut.u_fmul.res_valid_o) pass_mul_cycles++;
+`endif
       if (u_harness.m_arvalid && u_harness.m_arready) begin
         if (u_harness.m_arid == ID_DESC) begin
           longint unsigned slot;
@@ -569,6 +578,7 @@ module tb_gv_msm;
         reduce_close("record");
         in_reduce = 1'b0;
       end
+`ifndef GV_NETLIST
       if (u_harness.dut.accum_done) begin
         accum_check();
         pass_read_seen = 1'b0;
@@ -582,6 +592,7 @@ module tb_gv_msm;
         accum_cycle = cycle;
         host_event(EV_ACCUM, current_seq, job_pass);
       end
+`endif
     end else begin
       pass_read_seen = 1'b0;
       in_reduce = 1'b0;
@@ -589,6 +600,7 @@ module tb_gv_msm;
     end
   end
 
+`ifndef GV_NETLIST
   // BUCKET CHECK
   function automatic void bucket_entry(input int b, output logic occupied, output logic [FE-1:0] x,
                                        output logic [FE-1:0] y);
@@ -709,6 +721,7 @@ module tb_gv_msm;
     passes_seen[seq]++;
     pass_number++;
   endfunction
+`endif
 
   // RECORD CHECK
   function automatic string outcome_name(input int outcome);
@@ -792,10 +805,12 @@ module tb_gv_msm;
                  ));
     end
     if (bad != 0) mismatch($sformatf("job %0d: completion record differs", seq));
+`ifndef GV_NETLIST
     if (status == 0 && job_status[seq] == 0 && job_reads[seq] != 0 &&
         passes_seen[seq] != pass_total[seq])
       mismatch($sformatf(
                "job %0d: %0d passes ended, expected %0d", seq, passes_seen[seq], pass_total[seq]));
+`endif
     if (job_status[seq] == 0 && job_reads[seq] != 0 && !arrays_read[seq])
       mismatch($sformatf("job %0d completed without reading its arrays", seq));
   endtask
