@@ -1,0 +1,33 @@
+export DESIGN_NAME = gv_msm_f96
+export PLATFORM = asap7
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(DESIGN_CONFIG))))
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The RAM wrapper picks these three shapes for the 96-bit build. Each has one
+# characterized corner, which is read at both.
+MACRO_NAMES = fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Reset pins are cut from timing until placement buffers the reset tree.
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_cut.tcl
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/reset_restore.tcl
+
+# Slack per corner, routed nets and area for the sign-off check
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl

@@ -1,0 +1,1 @@
+set_false_path -to [all_registers -async_pins]
