@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Proves one netlist of the 96-bit build equal to the reference that synthesis wrote from the RTL.
+set -euo pipefail
+
+[ $# -eq 5 ] || { echo "usage: $0 SYNTH_DIR NETLIST OUT_DIR THREADS BUDGET_S" >&2; exit 2; }
+synth="$1"
+netlist="$2"
+out="$3"
+threads="$4"
+budget="$5"
+lib="${PLATFORM_DIR:-/opt/orfs/flow/platforms/asap7}/lib/NLDM"
+
+for file in "$synth/ref.v" "$synth/ref.v.boxes" "$synth/stages/hints.lec" "$netlist"; do
+  [ -s "$file" ] || { echo "equivalence: $file is missing" >&2; exit 1; }
+done
+mkdir -p "$out"
+
+libs=""
+for name in asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz fakeregfile_128x64.lib fakeregfile_32x46.lib \
+  fakeram7_256x256.lib; do
+  libs="$libs${libs:+, }'$lib/$name'"
+done
+# The reference reads unknowns where the RTL indexes past an array or leaves
+# a value open, and the netlist may take any value there.
+cat >"$out/job.yaml" <<EOF
+input_paths:
+  - ['$synth/ref.v', '$synth/ref.v.boxes']
+  - ['$netlist', '$synth/ref.v.boxes']
+verilog_design1_top: 'gv_msm_f96'
+verilog_design2_top: 'gv_msm_f96'
+liberty_files: [$libs]
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+clock: ['clk_i']
+hints: ['$synth/stages']
+threads: $threads
+budget_wall_s: $budget
+report_json: '$out/report.json'
+log_file: '$out/eqcheck.log'
+EOF
+
+# Only exit 0 is a proof. A time-out or an open point ends with 2.
+status=0
+eqcheck --config "$out/job.yaml" >"$out/run.out" 2>&1 || status=$?
+grep -m1 'Verdict' "$out/run.out" || tail -5 "$out/run.out"
+if [ "$status" -ne 0 ]; then
+  echo "equivalence: $netlist is not proved equal to the RTL (exit $status, see $out/run.out)" >&2
+  exit 1
+fi

@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Runs a testbench on a netlist of the 96-bit build in Poppy, with the ASAP7 cell models and from unknown state.
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 --netlist FILE --top TB --build DIR [--case CASE.json]" >&2
+  exit 2
+}
+
+netlist=""
+top=""
+build=""
+case_file=""
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --netlist) netlist="$2"; shift ;;
+    --top) top="$2"; shift ;;
+    --build) build="$2"; shift ;;
+    --case) case_file="$2"; shift ;;
+    *) usage ;;
+  esac
+  shift
+done
+[ -n "$netlist" ] && [ -n "$top" ] && [ -n "$build" ] || usage
+[ -s "$netlist" ] || { echo "gate_sim: netlist $netlist is missing" >&2; exit 1; }
+platform="${PLATFORM_DIR:-/opt/orfs/flow/platforms/asap7}"
+cells="$platform/verilog/stdcell"
+mkdir -p "$build"
+
+# SOURCES
+sources=(rtl/gv_pkg.sv rtl/gv_curve_pkg.sv)
+for macro in $(grep -oE '^ *fake(ram7|regfile)_[0-9x]+ ' "$netlist" | tr -d ' ' | sort -u); do
+  sources+=("rtl/lib/asap7/$macro.sv")
+done
+sources+=("$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v" "$netlist")
+args=(sim --top "$top" -nospecify --cache "$build/cache" -Irtl/include)
+
+# CASE
+if [ -n "$case_file" ]; then
+  python3 dv/model/gen_case.py "$case_file" "$build/data" >"$build/gen.log" 2>&1 \
+    || { tail -20 "$build/gen.log" >&2; exit 1; }
+  read -r curve window batch < <(python3 -c 'import json, sys
+build = json.load(open(sys.argv[1]))["build"]
+print(build["curve"], build["window_bits"], build["batch_max"])' "$case_file")
+  sources+=(dv/tb/tb_axi_mem.sv dv/tb/tb_gv_harness.sv dv/tb/tb_gv_msm.sv dv/tb/tb_regs.c)
+  args+=(+define+GV_NETLIST "+define+GV_CURVE=$curve" "+define+GV_WINDOW_BITS=$window"
+         "+define+GV_BATCH_MAX=$batch" "+case=$build/data/case.txt")
+else
+  sources+=("dv/tb/$top.sv")
+fi
+
+# RUN
+start=$(date +%s)
+status=0
+poppy "${args[@]}" "${sources[@]}" >"$build/sim.log" 2>&1 || status=$?
+echo "run time $(( $(date +%s) - start )) s" >"$build/time.rpt"
+if [ "$status" -ne 0 ] || ! grep -q '^TEST PASSED' "$build/sim.log"; then
+  grep -E 'ERROR|TEST FAILED|[Ee]rror' "$build/sim.log" | head -20 >&2 || true
+  echo "gate_sim: $top on $netlist failed (exit $status, see $build/sim.log)" >&2
+  exit 1
+fi
+echo "gate_sim: $top on $netlist passed in $(cat "$build/time.rpt" | cut -d' ' -f3) s"

@@ -1,0 +1,62 @@
+# Layout of the 96-bit build with laypnr under the stock flow, its
+# equivalence checks with eqcheck and its gate-level runs in Poppy.
+
+PNR_DIR ?= $(BUILD)/pnr
+PNR_THREADS ?= 4
+PNR_EQ_BUDGET ?= 3600
+LAYPNR ?= $(shell command -v laypnr)
+
+PNR_DESIGN := gv_msm_f96
+PNR_SYNTH = $(abspath $(SYNTH_DIR)/$(PNR_DESIGN))
+PNR_WORK = $(abspath $(PNR_DIR))/flow
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_DESIGN)/base
+PNR_CASE := dv/tests/cases/netlist_f96.json
+
+# Synthesis comes from synth-f96, so the flow starts at 1_synth.odb. Without
+# -o on the two files it would run its own synthesis again.
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
+	OPENROAD_EXE=$(LAYPNR) SYNTH_NETLIST_FILES=$(PNR_SYNTH)/netlist.v NUM_CORES=$(PNR_THREADS) \
+	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# PNR_TIMED(name, command)
+define PNR_TIMED
+	@mkdir -p $(PNR_DIR)
+	@start=$$(date +%s); status=0; $(2) || status=$$?; \
+	  echo "$(1) $$(( $$(date +%s) - start )) s exit $$status" >>$(PNR_DIR)/times.rpt; exit $$status
+endef
+
+.PHONY: pnr-layout pnr-report pnr-equivalence pnr-gates pnr-eq-synth pnr-eq-routed \
+	pnr-gate-test pnr-gate-reset
+
+pnr-layout: synth-f96
+	rm -rf $(PNR_WORK) $(PNR_DIR)/times.rpt
+	mkdir -p $(PNR_RESULTS)
+	cp $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(call PNR_TIMED,layout,$(PNR_FLOW) finish >$(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; false; })
+
+pnr-report: pnr-layout
+	tools/pnr_report.sh $(PNR_WORK) $(PNR_DESIGN)
+
+# EQUIVALENCE
+pnr-equivalence: pnr-eq-synth pnr-eq-routed
+
+pnr-eq-synth: synth-f96
+	$(call PNR_TIMED,equivalence-synthesized,tools/equivalence.sh $(PNR_SYNTH) $(PNR_SYNTH)/netlist.v \
+	  $(PNR_DIR)/eq_synth $(PNR_THREADS) $(PNR_EQ_BUDGET))
+
+pnr-eq-routed: pnr-layout
+	$(call PNR_TIMED,equivalence-routed,tools/equivalence.sh $(PNR_SYNTH) $(PNR_RESULTS)/6_final.v \
+	  $(PNR_DIR)/eq_routed $(PNR_THREADS) $(PNR_EQ_BUDGET))
+
+# GATE LEVEL
+pnr-gates: pnr-gate-test pnr-gate-reset
+
+pnr-gate-test: synth-f96
+	$(call PNR_TIMED,gate-test,tools/gate_sim.sh --netlist $(PNR_SYNTH)/netlist.v --top tb_gv_msm \
+	  --build $(PNR_DIR)/gate_test --case $(PNR_CASE))
+
+pnr-gate-reset: synth-f96
+	$(call PNR_TIMED,gate-reset,tools/gate_sim.sh --netlist $(PNR_SYNTH)/netlist.v --top tb_gv_msm_xreset \
+	  --build $(PNR_DIR)/gate_reset)
