@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 PYTHON ?= python3
 BUILD ?= build
@@ -11,7 +12,7 @@ RTL_F := rtl/gv_msm.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test sweep upsets elab formal mutants coverage curves-check lint-verilator lint-slang clean
+.PHONY: all lint test sweep upsets elab formal mutants coverage pnr curves-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -57,6 +58,9 @@ mutants:
 # PROOFS
 formal:
 	bash dv/formal/run.sh --build $(BUILD)/formal
+
+# LAYOUT
+pnr: pnr-report pnr-equivalence pnr-gates
 
 clean:
 	rm -rf $(BUILD)
