@@ -111,6 +111,43 @@ reserved landing space. Beats of one ID arrive in request order.
 index of the first bad element, sent once every lower element has finished
 every check. The host then stops the job.
 
+Landing storage
+---------------
+
+The fetch reserves landing slots for a whole group before it issues the
+group's scalar burst, and cuts the last group's bursts to its elements. Each
+slot holds the scalar beat and the ``PB`` point beats of one element, in one
+scalar RAM and one RAM per point beat (96 slots at 381 bits, 192 at
+``PB = 1``). Each stored beat has a side word of four parity bits, one per
+64-bit word, and the beat's bus error flag, which is folded into the parity
+of word 0. The side words sit in small RAMs of their own with the same
+addresses. We chose 64-bit words because they match the 64-bit columns of
+the register file tiles and the check stage's 64-bit compare chunks, and an
+XOR tree over one word is no deeper than the 64-bit compares beside it.
+
+The element is read whole, and the parity of every beat is checked in the
+cycle that its range compares start. An element with a parity error, and
+every element after it in the pass, leaves the check stage as the point at
+infinity with no verdict, and ``gv_ingest`` raises ``win_fail`` for one
+cycle, which ``gv_reduce`` takes into the window's fail flag. ``gv_host`` keeps
+``pass_cfg.check_curve`` set on the retry of the job's first window, so the
+retry checks every point on the curve again.
+
+The on-curve hold buffer keeps the checked element (infinity flag, scalar,
+y and x) in a RAM with one parity bit per 64-bit word in a side RAM, checked
+when the element is released. The element's index and last flag come from
+flops and counters, so an upset in the RAM fails the window but cannot end
+the pass early or late. The copy of x and y that feeds the on-curve products
+has parity of its own, checked at every operand read. A parity error there
+taints the entry, whose verdict is then taken as on the curve, because a
+recheck would read the same corrupted operand and refuse a good point.
+
+The testbench injects these upsets by flipping a bit of
+``u_ingest.u_land.u_scalar_ram.mem``,
+``u_ingest.u_land.g_point_bank[0].u_point_ram.mem``,
+``u_ingest.u_curve.u_elem_ram.mem`` or ``u_ingest.u_curve.u_operand_ram.mem``
+in the cycle after the word was written.
+
 Element and point streams
 -------------------------
 
@@ -170,7 +207,12 @@ holds one occupancy bit per bucket. Both are observation points of the
 testbench, as is the ``accum_done`` net of ``gv_msm``. The testbench injects
 bucket upsets by flipping bits of ``u_reduce.u_bucket_ram.mem`` (data or
 check bits), and multiplier upsets by forcing ``u_fmul.res_data_o`` for one
-cycle while a bit of ``u_fmul.res_valid_o`` is high. The RTL has no injection
+cycle while a bit of ``u_fmul.res_valid_o`` is high. Scheduler upsets flip a
+bit of a parking slot (``u_sched.u_table.u_parking.mem``, parked flag on top,
+then the entry, parity in bit 0) or of a collision store word
+(``u_sched.u_table.u_store.u_words.mem``, parity on top of ``{y, x}``) of a
+bucket that is busy with a parked point, or force a bit of ``pt_y`` for the
+cycle in which the scheduler takes a chosen point. The RTL has no injection
 port.
 
 Batches
@@ -226,10 +268,11 @@ it.
      - sched, reduce
      - one-cycle pulse. The input is exhausted, the scheduler and collision
        store are empty, every batch is free and every bucket write has landed
-   * - ``sched_fail``, ``finv_fail``
-     - sched, finv to reduce
+   * - ``sched_fail``, ``finv_fail``, ``padd_fail``
+     - sched, finv, padd to reduce
      - one-cycle pulse that marks the pass's window failed (an impossible
-       classification, a zero at the inverter)
+       classification or a parity error in the scheduler, a zero at the
+       inverter, an error in the adder's stored metadata, handles or tags)
 
 Collisions
 ----------
@@ -238,13 +281,114 @@ A point whose bucket is busy is parked in the bucket's parking slot, in an
 entry of the collision store. A second point for the same busy bucket is not
 held back: it forms a pair addition with the parked point, which empties the
 parking slot in the same table stage. The pair is classified like a bucket
-addition (equal points double, opposite points cancel and free the entry,
-equal x with any other y marks the window failed), and its result comes back
-on ``pair`` into the parked point's entry and is looked up again. When a
-bucket's write lands and a point is parked, that point moves to the re-entry
-queue. Re-entries and pair results go ahead of fresh points. Only a fresh
-point that must be parked needs a free entry, and the store holds
-``3 * BATCH_MAX + 32`` entries.
+addition (equal points double, opposite points cancel and free the entry),
+and its result comes back on ``pair`` into the parked point's entry and is
+looked up again. When a bucket's write lands and a point is parked, that
+point moves to the re-entry queue. Re-entries and pair results go ahead of
+fresh points. Only a fresh point that must be parked needs a free entry, and
+the store holds ``3 * BATCH_MAX + 32`` entries.
+
+Equal x with any other y is not a curve case. It marks the window failed and
+then ends like a cancellation, so that the pass can finish and the window is
+rerun. A pair frees the parked point's entry (the other point's entry was
+freed at the table stage). Against a bucket, the bucket is written back
+unchanged, and its landed write clears the busy bit.
+
+A full store never stalls the table stage. A fresh point that finds its
+bucket busy with an empty parking slot and no free entry leaves the stage and
+waits in its lookup context until an entry is freed, then looks up again.
+Fresh points may hold at most seven of the eight contexts, so re-entries
+keep a context, and releases need none. A waiting context does not count as
+pending work for the closure rule, so the open batch closes, its slots
+retire, and the releases and re-entries that follow free entries.
+
+Scheduler parity
+----------------
+
+The scheduler stores one even parity bit with every bucket index, collision
+entry, slot kind and write op that it holds, and with every collision store
+word. The bits are formed where the values enter the scheduler and travel
+with them, so one check covers every buffer on the way:
+
+- the bucket of each lookup and release at the table stage (input buffers,
+  lookup contexts, re-entry queue), the parking slot of a busy bucket, and
+  the entry of a stored point as it leaves its context
+- each collision store word as it is read, and each free-list and re-entry
+  word as it is popped
+- each bucket read as it is issued and each direct bucket write as it leaves
+- each op (batch, slot, kind, bucket, entry) as it leaves for gv_padd
+
+The busy bits carry one parity bit for each bank of 32 bits, and every bank
+is checked in every cycle.
+
+A parity error marks the window failed on ``sched_fail``, which leads to the
+normal retry, and the scheduler abandons the rest of the pass. Fresh points
+and pair results are taken and dropped, queued re-entries are dropped, and no
+new lookup is issued, while the work already past the table stage finishes.
+``accum_done`` follows once the stages, the classification and the batches
+are idle, whatever the lookup contexts and busy bits still hold, because a
+bad index may already have lost a release. The next ``pass_start`` clears
+the scheduler.
+
+Adder storage
+-------------
+
+``gv_padd`` keeps a slot for up to about 3,000 cycles at 381 bits. The op
+writes the operands and the slot metadata (kind, bucket and collision entry,
+28 bits) into the operand store, and the slot's first product copies the
+metadata into its slot context, where it stays until the result leaves.
+
+- The metadata is stored with seven check bits of a SEC-DED code: a Hamming
+  code in which data bit ``j`` takes the ``j``-th code position that is not a
+  power of two, and an overall parity bit on top. The op generates the code,
+  and the word moves into the slot context with its check bits as read.
+- The word is checked at every read of the operand store, and decoded in a
+  stage of its own before the result leaves. One flipped bit is corrected for
+  the routing, so the bucket write or pair result goes where the scheduler
+  expects it and the pass ends.
+- Every error, corrected or not, asserts ``win_fail_o`` for one cycle, which
+  marks the window failed, and the window is rerun from the checkpoint.
+- Slot handles (batch, slot, context), issue steps and multiplier tags carry
+  one even-parity bit in every queue, in the issue register and through the
+  multiplier. A parity error also fails the window.
+
+We correct the metadata rather than only detect an error because a wrong
+bucket or entry would send the result to a bucket or entry that is not
+waiting for it. The right one would then stay busy, the pass would never
+end, and the retry would never start.
+
+The operand values (x1, y1, y2, the sum x1 + x2, the inverse, lambda and
+x3) carry no code, because an upset in one of them is caught by the window's
+acceptance test:
+
+- Each of these values enters the result through the slope or the point on
+  the line of the addition. A wrong value gives a result on
+  ``y^2 = x^3 + b'`` with ``b'`` other than ``b``, unless the wrong value is
+  one of a few out of ``p``.
+- The affine and XYZZ formulas do not use ``b``. A doubling keeps an
+  off-curve point on its own curve, and an addition with an on-curve point
+  gives a point on neither curve, so the bucket and the window sum stay off
+  the curve.
+- An off-curve bucket cannot cancel against an incoming point, since its
+  negative would then lie on the curve.
+
+This is the path that an upset of a multiplier result takes, which the upset
+campaign injects. The testbench injects metadata upsets by flipping bits of
+``u_padd.u_operand_ram.mem``, whose rows hold the metadata word in their top
+35 bits (entry, bucket and kind from bit ``3 * FE``, then the check bits).
+
+Two flipped bits in one metadata word, or a flipped handle or tag bit, are
+detected and fail the window, but the result can then reach the wrong bucket,
+entry or context, and the pass can wait forever. Handles and tags are held in
+flops, not in RAM.
+
+The slot contexts are never all taken at the top level. The adder is the
+multiplier's first client, so the inverter issues the product of an inverse
+only in a cycle in which the adder issues none. Contexts outside the output
+stage therefore never exceed ``fmul_latency + 4``, and the output stage holds
+only a few, because the bucket port is ready throughout a pass and the
+scheduler takes a pair result within a few cycles. The assertions
+``padd_contexts_inner`` and ``padd_contexts_out`` check both bounds.
 
 Reduction
 ---------
@@ -293,8 +437,10 @@ Memories
 Every RAM sits behind ``gv_ram_1rw`` or ``gv_ram_1r1w``. Arrays of more than
 4,096 bits map to ASAP7 fakeram (1RW) or fakeregfile (1R1W) tiles in the
 layout build (define ``GV_ASAP7_MACROS``) and stay behavioral arrays in
-simulation. The sizes below are at 381 bits with 13-bit windows and batches
-of 256.
+simulation. A behavioral array, like the register bank of ``gv_fifo``, has a
+row for every address code, so that no read passes its end. The rows from
+the depth up are never written, and synthesis drops them. The sizes below are
+at 381 bits with 13-bit windows and batches of 256.
 
 .. list-table::
    :header-rows: 1
@@ -304,21 +450,24 @@ of 256.
      - size
      - accesses per cycle
    * - gv_ingest
-     - landing storage, one RAM for scalars and one per point beat
-     - 96 element slots (24 bursts, 12 KB)
+     - landing storage, one RAM for scalars and one per point beat, each
+       with a side RAM
+     - 96 element slots (24 bursts, 12 KB), side words of 5 bits
      - at most one beat write and one element read per RAM
    * - gv_ingest
-     - on-curve hold buffer, four RAMs (element, x and y, x^2, y^2 - b)
-     - 20 entries of 1,044, 762, 381 and 381 bits
+     - on-curve hold buffer, four RAMs (element, x and y, x^2, y^2 - b) and
+       two parity RAMs
+     - 20 entries of 1,019, 762, 381 and 381 bits, with 16 and 12 parity
+       bits for the first two
      - one write and one read each, the x and y RAM two reads per element
        plus one per recheck, never more than one per cycle
    * - gv_sched
      - collision store, re-entry queue, free list
-     - 800 entries of 762 bits, 800 of 23 bits, 800 of 10 bits
+     - 800 entries of 763 bits, 800 of 24 bits, 800 of 11 bits
      - one write and one read each
    * - gv_sched
      - parking slots
-     - 4,096 entries of 11 bits
+     - 4,096 entries of 12 bits
      - one write and one read
    * - gv_fmul
      - post-lane operand delay line
@@ -330,7 +479,7 @@ of 256.
      - one write and one read each
    * - gv_padd
      - operand store, sum store, slot state
-     - 768 x 1,171 bits, 768 x 381 bits, six small RAMs of 58 entries
+     - 768 x 1,178 bits, 768 x 381 bits, six small RAMs of 58 entries
      - one write and one read each
    * - gv_reduce
      - bucket memory

@@ -21,6 +21,8 @@ ingest/gv_ingest.sv
 recode/gv_recode.sv
 sched/gv_sched_queue.sv
 sched/gv_sched_busy.sv
+sched/gv_sched_store.sv
+sched/gv_sched_context.sv
 sched/gv_sched_table.sv
 sched/gv_sched_classify.sv
 sched/gv_sched_batch.sv
@@ -34,6 +36,7 @@ finv/gv_finv_up.sv
 finv/gv_finv_down.sv
 finv/gv_finv_inv.sv
 finv/gv_finv.sv
+padd/gv_padd_pkg.sv
 padd/gv_padd_ctx_pool.sv
 padd/gv_padd_batch.sv
 padd/gv_padd.sv

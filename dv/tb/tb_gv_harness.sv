@@ -13,7 +13,8 @@ module tb_gv_harness
     parameter logic [FIELD_BITS-1:0] MONT_R3 = gv_curve_pkg::BLS12_381_MONT_R3[FIELD_BITS-1:0],
     parameter logic [FIELD_BITS-1:0] B_MONT = gv_curve_pkg::BLS12_381_B_MONT[FIELD_BITS-1:0],
     parameter logic [FIELD_BITS-1:0] B3_MONT = gv_curve_pkg::BLS12_381_B3_MONT[FIELD_BITS-1:0],
-    parameter logic [SCALAR_FIELD_BITS-1:0] R_ORDER = gv_curve_pkg::BLS12_381_ORDER
+    parameter logic [SCALAR_FIELD_BITS-1:0] R_ORDER = gv_curve_pkg::BLS12_381_ORDER,
+    parameter int SCHED_STORE_DEPTH = gv_pkg::BATCH_CTX * BATCH_MAX + 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -56,17 +57,18 @@ module tb_gv_harness
   gv_msm_f96 dut (
 `else
   gv_msm #(
-      .FIELD_BITS (FIELD_BITS),
-      .SCALAR_BITS(SCALAR_BITS),
-      .WINDOW_BITS(WINDOW_BITS),
-      .BATCH_MAX  (BATCH_MAX),
-      .P_MOD      (P_MOD),
-      .P_NINV     (P_NINV),
-      .MONT_ONE   (MONT_ONE),
-      .MONT_R3    (MONT_R3),
-      .B_MONT     (B_MONT),
-      .B3_MONT    (B3_MONT),
-      .R_ORDER    (R_ORDER)
+      .FIELD_BITS       (FIELD_BITS),
+      .SCALAR_BITS      (SCALAR_BITS),
+      .WINDOW_BITS      (WINDOW_BITS),
+      .BATCH_MAX        (BATCH_MAX),
+      .P_MOD            (P_MOD),
+      .P_NINV           (P_NINV),
+      .MONT_ONE         (MONT_ONE),
+      .MONT_R3          (MONT_R3),
+      .B_MONT           (B_MONT),
+      .B3_MONT          (B3_MONT),
+      .R_ORDER          (R_ORDER),
+      .SCHED_STORE_DEPTH(SCHED_STORE_DEPTH)
   ) dut (
 `endif
       .clk_i           (clk_i),

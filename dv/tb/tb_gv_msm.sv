@@ -10,6 +10,9 @@
 `ifndef GV_BATCH_MAX
 `define GV_BATCH_MAX 256
 `endif
+`ifndef GV_STORE_DEPTH
+`define GV_STORE_DEPTH (gv_pkg::BATCH_CTX * `GV_BATCH_MAX + 32)
+`endif
 
 `define GV_CC(name) gv_curve_pkg::`GV_CURVE``_``name
 
@@ -26,6 +29,9 @@ module tb_gv_msm;
   localparam int NW = num_windows(SB, C);
   localparam int NB = num_buckets(C);
   localparam int BW = (2 * FE + 63) / 64;  // 64-bit words of a bucket entry
+  localparam int STORE_DEPTH = `GV_STORE_DEPTH;
+  localparam int SCHED_PARK_BITS = $clog2(STORE_DEPTH) + 2;  // parked, entry, parity
+  localparam int SCHED_BANK_BITS = (C - 1 < 5) ? C - 1 : 5;  // busy bits of one bank
   localparam int MAX_SHOWN = 5;
   localparam int POLL_CYCLES = 4096;
 
@@ -62,17 +68,18 @@ module tb_gv_msm;
   logic irq;
 
   tb_gv_harness #(
-      .FIELD_BITS (FE),
-      .SCALAR_BITS(SB),
-      .WINDOW_BITS(C),
-      .BATCH_MAX  (BATCH),
-      .P_MOD      (`GV_CC(P) [FE-1:0]),
-      .P_NINV     (`GV_CC(P_NINV)),
-      .MONT_ONE   (`GV_CC(MONT_ONE) [FE-1:0]),
-      .MONT_R3    (`GV_CC(MONT_R3) [FE-1:0]),
-      .B_MONT     (`GV_CC(B_MONT) [FE-1:0]),
-      .B3_MONT    (`GV_CC(B3_MONT) [FE-1:0]),
-      .R_ORDER    (`GV_CC(ORDER))
+      .FIELD_BITS       (FE),
+      .SCALAR_BITS      (SB),
+      .WINDOW_BITS      (C),
+      .BATCH_MAX        (BATCH),
+      .P_MOD            (`GV_CC(P) [FE-1:0]),
+      .P_NINV           (`GV_CC(P_NINV)),
+      .MONT_ONE         (`GV_CC(MONT_ONE) [FE-1:0]),
+      .MONT_R3          (`GV_CC(MONT_R3) [FE-1:0]),
+      .B_MONT           (`GV_CC(B_MONT) [FE-1:0]),
+      .B3_MONT          (`GV_CC(B3_MONT) [FE-1:0]),
+      .R_ORDER          (`GV_CC(ORDER)),
+      .SCHED_STORE_DEPTH(STORE_DEPTH)
   ) u_harness (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -177,19 +184,32 @@ module tb_gv_msm;
   endtask
 
   // HOST DRIVER
-  // BREADY and RREADY stay high. Dropping one at the end of an access and raising it again for
-  // the next in the same time step lost the raise under Verilator, so a write response was never
-  // taken and the register port stalled.
   initial begin
     s_awvalid = 1'b0;
     s_wvalid  = 1'b0;
-    s_bready  = 1'b1;
+    s_bready  = 1'b0;
     s_arvalid = 1'b0;
-    s_rready  = 1'b1;
+    s_rready  = 1'b0;
     s_awaddr  = '0;
     s_araddr  = '0;
     s_wdata   = '0;
     s_wstrb   = '0;
+  end
+
+  // BREADY and RREADY are driven only by this process, once a clock. Verilator commits two
+  // nonblocking writes of one variable in one time step in the order of the statements in the
+  // code, not in the order they ran, so a ready that one access dropped and the next raised in
+  // the same step stayed low.
+  int ready_percent = 50;  // chance of each ready being high in a cycle
+
+  initial begin
+    if ($value$plusargs("ready_percent=%d", ready_percent))
+      ready_percent = ready_percent < 10 ? 10 : (ready_percent > 100 ? 100 : ready_percent);
+  end
+
+  always @(posedge clk) begin
+    s_bready <= $urandom_range(99) < ready_percent;
+    s_rready <= $urandom_range(99) < ready_percent;
   end
 
   task automatic reg_write(input int unsigned addr, input int unsigned data);
@@ -208,9 +228,8 @@ module tb_gv_msm;
         s_wvalid <= 1'b0;
       end
     join
-    while (!s_bvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_bvalid && s_bready));
     if (s_bresp != RESP_OKAY) mismatch($sformatf("register write %h answered %0d", addr, s_bresp));
-    @(posedge clk);
   endtask
 
   task automatic reg_read(input int unsigned addr, output int unsigned data);
@@ -218,10 +237,9 @@ module tb_gv_msm;
     s_arvalid <= 1'b1;
     do @(posedge clk); while (!s_arready);
     s_arvalid <= 1'b0;
-    while (!s_rvalid) @(posedge clk);
+    do @(posedge clk); while (!(s_rvalid && s_rready));
     data = s_rdata;
     if (s_rresp != RESP_OKAY) mismatch($sformatf("register read %h answered %0d", addr, s_rresp));
-    @(posedge clk);
   endtask
 
   // From a random start state the internal reset may see no falling edge, so flops only clear
@@ -390,26 +408,36 @@ module tb_gv_msm;
 
   // UPSETS
   typedef struct {
-    int               seq;
-    int               pass;
-    bit               mul;             // multiplier result, else bucket entry
-    bit               from_accum;      // counted from accum_done, else from the pass's first read
-    bit               follows;         // N cycles after the upset listed before it, on its bucket
-    bit               by_cycle;        // N is a cycle offset, else the N-th write or result
-    int               n;
-    int               bucket;          // -1 - K picks the K-th occupied bucket, modulo their number
-    int               client;          // -1 for any multiplier client
-    int               bit0;
-    int               bit1;            // -1 for a single-bit upset
-    bit               done;
-    int               count;
+    int seq;
+    int pass;
+    int target;  // UPSET_BUCKET, UPSET_MUL, UPSET_LANDING, UPSET_PARK or UPSET_STORE
+    bit mul;  // multiplier result
+    bit landing;  // fetch RAM word, bucket 0 scalar, 1 point beat 0, 2 hold, 3 operand
+    bit from_accum;  // counted from accum_done, else from the pass's first read
+    bit follows;  // N cycles after the upset listed before it, on its bucket
+    bit by_cycle;  // N is a cycle offset, else the N-th write or result
+    int n;
+    int bucket;  // -1 - K picks the K-th occupied bucket, modulo their number
+    int client;  // -1 for any multiplier client
+    int bit0;
+    int bit1;  // -1 for a single-bit upset
+    bit done;
+    int count;
     logic [72*BW-1:0] last;
-    longint unsigned  applied;
-    int               applied_bucket;
+    longint unsigned applied;
+    int applied_bucket;
   } upset_t;
 
   upset_t upsets[$];
   logic [FE-1:0] mul_forced;
+
+  localparam int UPSET_BUCKET = 0;
+  localparam int UPSET_MUL = 1;
+  localparam int UPSET_LANDING = 2;
+  localparam int UPSET_PARK = 3;  // parking slot of a bucket with a parked point
+  localparam int UPSET_STORE = 4;  // collision store word of a parked point
+  localparam int UPSET_POINT = 5;  // y of the N-th point that the scheduler takes in the pass
+  logic [FE-1:0] point_forced;
 
   function automatic bit upset_live(input int i);
     if (upsets[i].follows && (i == 0 || !upsets[i-1].done)) return 1'b0;
@@ -452,6 +480,88 @@ module tb_gv_msm;
     return -1;
   endfunction
 
+  function automatic bit sched_busy(input int b);
+    return u_harness.dut.u_sched.u_table.u_busy.busy_q[b>>SCHED_BANK_BITS][b%(1<<SCHED_BANK_BITS)];
+  endfunction
+
+  // SCHEDULER EVENTS
+  // A case can require that an event was seen, so that it keeps reaching the path it aims at.
+  int sched_events[string];
+  string sched_required[$];
+  int store_peak = 0;  // collision store entries in use
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_harness.dut.u_sched.u_table.do_wait_entry) sched_events["entry_wait"]++;
+      if (u_harness.dut.u_sched.store_full) sched_events["store_full"]++;
+      if (u_harness.dut.u_sched.parity_error) sched_events["parity_error"]++;
+      if (int'(u_harness.dut.u_sched.u_table.u_store.never_used_q) -
+          int'(u_harness.dut.u_sched.u_table.u_store.free_count) > store_peak)
+        store_peak = int'(u_harness.dut.u_sched.u_table.u_store.never_used_q) -
+            int'(u_harness.dut.u_sched.u_table.u_store.free_count);
+      if (u_harness.dut.u_sched.u_classify.stage4_valid_q && u_harness.dut.u_sched.u_classify.failed) begin
+        if (u_harness.dut.u_sched.u_classify.stage4_pair_q) begin
+          sched_events["pair_mismatch"]++;
+          $display("NOTE job %0d: equal x and another y against a parked point", current_seq);
+        end else if (u_harness.dut.u_sched.u_classify.stage4_occupied_q) begin
+          sched_events["bucket_mismatch"]++;
+          $display("NOTE job %0d: equal x and another y against a bucket", current_seq);
+        end
+      end
+    end
+  end
+
+  function automatic void sched_events_check();
+    $display("METRIC sched store_peak=%0d of %0d", store_peak, STORE_DEPTH);
+    foreach (sched_events[name]) $display("METRIC sched %s=%0d", name, sched_events[name]);
+    foreach (sched_required[i])
+    if (!sched_events.exists(sched_required[i]))
+      mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
+  endfunction
+
+  // A parking slot that the table stages hold or wrote in the last three cycles may be
+  // overwritten before it is read again, so it is not chosen.
+  function automatic bit sched_slot_quiet(input int b);
+    if (u_harness.dut.u_sched.u_table.first_q.valid && u_harness.dut.u_sched.u_table.first_q.bucket == b)
+      return 0;
+    if (u_harness.dut.u_sched.u_table.second_q.valid && u_harness.dut.u_sched.u_table.second_q.bucket == b)
+      return 0;
+    if (u_harness.dut.u_sched.u_table.third_q.valid && u_harness.dut.u_sched.u_table.third_q.bucket == b)
+      return 0;
+    if (u_harness.dut.u_sched.u_table.history0_q.valid && u_harness.dut.u_sched.u_table.history0_q.bucket == b)
+      return 0;
+    if (u_harness.dut.u_sched.u_table.history1_q.valid && u_harness.dut.u_sched.u_table.history1_q.bucket == b)
+      return 0;
+    if (u_harness.dut.u_sched.u_table.history2_q.valid && u_harness.dut.u_sched.u_table.history2_q.bucket == b)
+      return 0;
+    return 1;
+  endfunction
+
+  // SCHEDULER UPSETS
+  // The first bucket found busy with a parked point, and quiet in the table stages, takes the
+  // upset, in its parking slot or in the collision store word of the parked point.
+  function automatic bit sched_upset(input int i);
+    for (int b = 0; b < NB; b++) begin
+      automatic logic [SCHED_PARK_BITS-1:0] slot = u_harness.dut.u_sched.u_table.u_parking.mem[b];
+      automatic int entry = int'(slot[SCHED_PARK_BITS-2:1]);
+      if (!sched_busy(b) || !slot[SCHED_PARK_BITS-1] || $isunknown(slot)) continue;
+      if (!sched_slot_quiet(b)) continue;
+      if (upsets[i].target == UPSET_PARK) begin
+        slot[upsets[i].bit0] = ~slot[upsets[i].bit0];
+        u_harness.dut.u_sched.u_table.u_parking.mem[b] = slot;
+        upset_applied(i, $sformatf("parking slot of bucket %0d bit=%0d", b, upsets[i].bit0));
+      end else begin
+        automatic logic [2*FE:0] word = u_harness.dut.u_sched.u_table.u_store.u_words.mem[entry];
+        word[upsets[i].bit0] = ~word[upsets[i].bit0];
+        u_harness.dut.u_sched.u_table.u_store.u_words.mem[entry] = word;
+        upset_applied(i, $sformatf("store entry %0d of bucket %0d bit=%0d", entry, b, upsets[i].bit0
+                      ));
+      end
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Upsets are applied at the falling edge, so that a forced result is what every consumer
   // samples at the next rising edge. The force is released in the inactive region of that edge,
   // before its nonblocking updates, so the following result is not held at the forced value.
@@ -461,7 +571,69 @@ module tb_gv_msm;
       if (!rst_n) continue;
       for (int i = 0; i < upsets.size(); i++) begin
         if (!upset_live(i)) continue;
-        if (!upsets[i].mul) begin
+        if (upsets[i].target == UPSET_POINT) begin
+          if (!(u_harness.dut.u_sched.pt_valid_i && u_harness.dut.u_sched.pt_ready_o)) continue;
+          if (upsets[i].count < 0) upsets[i].count = 0;
+          upsets[i].count++;
+          if (upsets[i].count < upsets[i].n) continue;
+          point_forced = u_harness.dut.pt_y;
+          point_forced[upsets[i].bit0] = ~point_forced[upsets[i].bit0];
+          upset_applied(i, $sformatf("point y bit=%0d", upsets[i].bit0));
+          force u_harness.dut.pt_y = point_forced;
+          @(posedge clk);
+          #0 release u_harness.dut.pt_y;
+          break;
+        end
+        if (upsets[i].target == UPSET_PARK || upsets[i].target == UPSET_STORE) begin
+          if (cycle < upset_origin(i) + upsets[i].n) continue;
+          if (sched_upset(i)) break;
+          continue;
+        end
+        if (upsets[i].landing) begin
+          // Flip the word one cycle after its write lands, before it can be read out.
+          automatic bit written;
+          automatic int slot;
+          case (upsets[i].bucket)
+            0: begin
+              written = u_harness.dut.u_ingest.u_land.u_scalar_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_land.u_scalar_ram.waddr_i);
+            end
+            1: begin
+              written = u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.waddr_i);
+            end
+            2: begin
+              written = u_harness.dut.u_ingest.u_curve.u_elem_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_curve.u_elem_ram.waddr_i);
+            end
+            default: begin
+              written = u_harness.dut.u_ingest.u_curve.u_operand_ram.we_i;
+              slot = int'(u_harness.dut.u_ingest.u_curve.u_operand_ram.waddr_i);
+            end
+          endcase
+          if (!written) continue;
+          upsets[i].count++;
+          if (upsets[i].count < upsets[i].n) continue;
+          @(negedge clk);
+          case (upsets[i].bucket)
+            0:
+            u_harness.dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_land.u_scalar_ram.mem[slot][upsets[i].bit0];
+            1:
+            u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_land.g_point_bank[0].u_point_ram.mem[slot][upsets[i].bit0];
+            2:
+            u_harness.dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_curve.u_elem_ram.mem[slot][upsets[i].bit0];
+            default:
+            u_harness.dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0] =
+                ~u_harness.dut.u_ingest.u_curve.u_operand_ram.mem[slot][upsets[i].bit0];
+          endcase
+          upset_applied(i, $sformatf(
+                        "landing ram=%0d slot=%0d bit=%0d", upsets[i].bucket, slot, upsets[i].bit0
+                        ));
+          break;
+        end else if (!upsets[i].mul) begin
           automatic int b = upsets[i].bucket;
           logic [72*BW-1:0] entry;
           if (!upsets[i].by_cycle) begin
@@ -530,7 +702,8 @@ module tb_gv_msm;
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_harness.m_arvalid && (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT) && !pass_read_seen) begin
+      if (u_harness.m_arvalid && !pass_read_seen &&
+          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT)) begin
         pass_read_seen = 1'b1;
         pass_first_read = cycle;
         in_reduce = 1'b0;
@@ -540,7 +713,7 @@ module tb_gv_msm;
         u_harness.u_mem.restart_peak();
         foreach (upsets[i]) begin
           if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
-            upsets[i].count = upsets[i].mul ? 0 : -1;
+            upsets[i].count = (upsets[i].mul || upsets[i].landing) ? 0 : -1;
         end
         reduce_close("read");
         host_event(EV_READ, current_seq, job_pass);
@@ -742,6 +915,7 @@ module tb_gv_msm;
     int bad = 0;
     int retries;
     bit result_bad = 1'b0;
+    bit refused;  // bad input as the model has it, reached after an upset
 
     for (int i = 0; i < RECORD_BEATS; i++)
       seen[i] = u_harness.u_mem.read_beat(addr + i * BEAT_BYTES);
@@ -753,9 +927,10 @@ module tb_gv_msm;
         mismatch($sformatf("job %0d: an upset for pass %0d was never applied", seq, upsets[i].pass
                  ));
     if (job_outcome[seq] != OUT_EXACT) retry_mask[8*REC_RETRIES+:32] = '1;
+    refused = status == header("ST_BAD_INPUT") && status == job_status[seq];
 
-    // OK RECORD AS THE MODEL HAS IT
-    if (job_outcome[seq] == OUT_EXACT || status == 0) begin
+    // RECORD AS THE MODEL HAS IT
+    if (job_outcome[seq] == OUT_EXACT || status == 0 || refused) begin
       for (int i = 0; i < RECORD_BEATS; i++) begin
         logic [AXI_DATA_BITS-1:0] want = rec_beat[seq*RECORD_BEATS+i];
         logic [AXI_DATA_BITS-1:0] mask = '1;
@@ -774,6 +949,7 @@ module tb_gv_msm;
     if (job_outcome[seq] != OUT_EXACT) begin
       int outcome;
       if (status == 0) outcome = result_bad ? OUT_ANY : retries == 0 ? OUT_CORRECTED : OUT_RETRIED;
+      else if (refused) outcome = retries == 0 ? OUT_CORRECTED : OUT_RETRIED;
       else if (status == header("ST_PERM_FAULT")) begin
         outcome = OUT_FLAGGED;
         bad = 0;
@@ -1113,7 +1289,9 @@ module tb_gv_msm;
     upset_t upset;
     upset.seq = n[0];
     upset.pass = n[1];
-    upset.mul = n[2] != 0;
+    upset.target = n[2];
+    upset.mul = n[2] == UPSET_MUL;
+    upset.landing = n[2] == UPSET_LANDING;
     upset.from_accum = n[3] == 1;
     upset.follows = n[3] == 2;
     upset.by_cycle = n[4] != 0;
@@ -1193,6 +1371,10 @@ module tb_gv_msm;
                         ));
         end
         "watchdog": code = $fscanf(fd, "%d", watchdog);
+        "event": begin
+          code = $fscanf(fd, "%s", word);
+          sched_required.push_back(word);
+        end
         "mem": begin
           code = $fscanf(fd, "%d %d %d %d", d[0], d[1], d[2], d[3]);
           u_harness.u_mem.configure(d[0], d[1], d[2] != 0, d[3]);
@@ -1317,11 +1499,62 @@ module tb_gv_msm;
           reg_read(REG_CNT_ECC_UNCORR, d[0]);
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
+          sched_events_check();
           finish_test("");
           break;
         end
         default: finish_test($sformatf("unknown line '%s' in the case file", word));
       endcase
+    end
+  end
+
+  // ADDER METADATA UPSETS
+  // +padd_upset=SEQ,PASS,NTH,BIT[/SEQ,PASS,NTH,BIT ..] flips bit BIT of the metadata word (entry,
+  // bucket, kind, then check bits, from bit 0) that the NTH operand write of pass PASS of job SEQ
+  // puts into the adder's operand store. The bit flips at the falling edge after the write.
+  localparam int INFO_WORD_BITS = gv_padd_pkg::INFO_WORD_BITS;
+  localparam int PADD_ROW_BITS = 3 * FE + INFO_WORD_BITS;
+
+  initial begin : padd_upset_engine
+    string spec, piece;
+    int upset_seq[$], upset_pass[$], upset_nth[$], upset_bit[$];
+    int fields[4];
+    int read, start, count, row;
+    logic [PADD_ROW_BITS-1:0] word;
+
+    if ($value$plusargs("padd_upset=%s", spec)) begin
+      start = 0;
+      for (int i = 0; i <= spec.len(); i++) begin
+        if (i == spec.len() || spec[i] == "/") begin
+          piece = spec.substr(start, i - 1);
+          read  = $sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]);
+          if (read != 4 || fields[2] < 1 || fields[3] < 0 || fields[3] >= INFO_WORD_BITS)
+            finish_test($sformatf("bad +padd_upset=%s", spec));
+          upset_seq.push_back(fields[0]);
+          upset_pass.push_back(fields[1]);
+          upset_nth.push_back(fields[2]);
+          upset_bit.push_back(fields[3]);
+          start = i + 1;
+        end
+      end
+      foreach (upset_seq[k]) begin
+        count = 0;
+        forever begin
+          @(negedge clk);
+          if (current_seq != upset_seq[k] || job_pass != upset_pass[k]) count = 0;
+          else if (u_harness.dut.u_padd.u_operand_ram.we_i) count++;
+          if (count == upset_nth[k]) break;
+        end
+        row = int'(u_harness.dut.u_padd.u_operand_ram.waddr_i);
+        @(negedge clk);
+        word = u_harness.dut.u_padd.u_operand_ram.mem[row];
+        word[3*FE+upset_bit[k]] = ~word[3*FE+upset_bit[k]];
+        u_harness.dut.u_padd.u_operand_ram.mem[row] = word;
+        job_upset[current_seq] = 1'b1;
+        pass_upset = 1'b1;
+        $display("UPSET job=%0d pass=%0d cycle=%0d adder metadata row=%0d bit=%0d", current_seq,
+                 job_pass, cycle, row, upset_bit[k]);
+      end
     end
   end
 

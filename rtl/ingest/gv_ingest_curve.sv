@@ -29,6 +29,7 @@ module gv_ingest_curve
     output logic       [       INDEX_BITS-1:0] bad_index_o,
     output logic                               stop_o,
     output logic                               recheck_o,
+    output logic                               parity_fail_o,
     output logic                               mul_req_valid_o,
     input  logic                               mul_req_ready_i,
     output fmul_ctrl_t                         mul_req_ctrl_o,
@@ -51,11 +52,15 @@ module gv_ingest_curve
   // depth keeps one element in flight for every four cycles.
   localparam int ENTRIES = (2 * MUL_LATENCY + 16) / 4;
   localparam int HOLD_BITS = $clog2(ENTRIES);
+  localparam int ENTRY_CODES = 1 << HOLD_BITS;  // flag vectors, entries past ENTRIES stay clear
   localparam int HOLD_COUNT_BITS = $clog2(ENTRIES + 1);
   localparam int INFLIGHT_BITS = $clog2(2 * ENTRIES + 3);
   localparam int CHUNK = 64;
   localparam int CHUNKS = (FE + CHUNK - 1) / CHUNK;
-  localparam int ELEM_BITS = $bits(elem_meta_t) + SCALAR_FIELD_BITS + 2 * FE;
+  localparam int ELEM_BITS = 1 + SCALAR_FIELD_BITS + 2 * FE;  // infinity, scalar, y, x
+  localparam int PARITY_WORD_BITS = 64;
+  localparam int PARITY_BITS = (ELEM_BITS + PARITY_WORD_BITS - 1) / PARITY_WORD_BITS;
+  localparam int OPERAND_PARITY_BITS = (2 * FE + PARITY_WORD_BITS - 1) / PARITY_WORD_BITS;
 
   typedef logic [HOLD_BITS-1:0] entry_t;
   typedef logic [HOLD_COUNT_BITS-1:0] count_t;
@@ -76,17 +81,27 @@ module gv_ingest_curve
     return (entry == entry_t'(ENTRIES - 1)) ? '0 : entry + 1'b1;
   endfunction
 
+  function automatic logic [PARITY_BITS-1:0] word_parity(input logic [ELEM_BITS-1:0] data);
+    logic [PARITY_BITS*PARITY_WORD_BITS-1:0] wide;
+    logic [PARITY_BITS-1:0] parity;
+    wide = (PARITY_BITS * PARITY_WORD_BITS)'(data);
+    for (int word = 0; word < PARITY_BITS; word++) begin
+      parity[word] = ^wide[word*PARITY_WORD_BITS+:PARITY_WORD_BITS];
+    end
+    return parity;
+  endfunction
+
   // ENTRY STATE
-  logic [ENTRIES-1:0] used_q, done_q, bad_q, rechecked_q;
-  reason_e reason_q[ENTRIES];
+  logic [ENTRY_CODES-1:0] used_q, done_q, bad_q, rechecked_q, last_q, tainted_q;
+  reason_e reason_q[ENTRY_CODES];
   entry_t tail_q, head_q;
   count_t count_q;
   logic [INDEX_BITS-1:0] head_index_q;
   logic curve_bad_q, reported_q;
 
   logic accept, need_check, release_head, report_head, out_free;
-  logic verdict_valid, verdict_good, verdict_first;
-  entry_t verdict_entry;
+  logic verdict_valid, verdict_good, verdict_first, verdict_pass, operand_taint;
+  entry_t verdict_entry, taint_entry;
 
   assign in_ready_o = (count_q != count_t'(ENTRIES)) && !curve_bad_q && !reported_q && !flush_i;
   assign accept = in_valid_i && in_ready_o;
@@ -103,6 +118,8 @@ module gv_ingest_curve
       done_q <= '0;
       bad_q <= '0;
       rechecked_q <= '0;
+      last_q <= '0;
+      tainted_q <= '0;
       tail_q <= '0;
       head_q <= '0;
       count_q <= '0;
@@ -111,6 +128,8 @@ module gv_ingest_curve
       done_q <= '0;
       bad_q <= '0;
       rechecked_q <= '0;
+      last_q <= '0;
+      tainted_q <= '0;
       tail_q <= '0;
       head_q <= '0;
       count_q <= '0;
@@ -120,13 +139,17 @@ module gv_ingest_curve
         done_q[tail_q] <= !need_check;
         bad_q[tail_q] <= in_bad_i;
         rechecked_q[tail_q] <= 1'b0;
+        last_q[tail_q] <= in_meta_i.last;
+        tainted_q[tail_q] <= 1'b0;
         tail_q <= next_entry(tail_q);
       end
 
+      if (operand_taint) tainted_q[taint_entry] <= 1'b1;
+
       if (verdict_valid) begin
-        if (verdict_good || !verdict_first) done_q[verdict_entry] <= 1'b1;
-        if (!verdict_good && !verdict_first) bad_q[verdict_entry] <= 1'b1;
-        if (!verdict_good) rechecked_q[verdict_entry] <= 1'b1;
+        if (verdict_pass || !verdict_first) done_q[verdict_entry] <= 1'b1;
+        if (!verdict_pass && !verdict_first) bad_q[verdict_entry] <= 1'b1;
+        if (!verdict_pass) rechecked_q[verdict_entry] <= 1'b1;
       end
 
       if (release_head) begin
@@ -140,17 +163,26 @@ module gv_ingest_curve
 
   always_ff @(posedge clk_i) begin
     if (accept) reason_q[tail_q] <= in_reason_i;
-    if (verdict_valid && !verdict_good && !verdict_first) reason_q[verdict_entry] <= RSN_OFF_CURVE;
+    if (verdict_valid && !verdict_pass && !verdict_first) reason_q[verdict_entry] <= RSN_OFF_CURVE;
   end
 
   // ELEMENT AND OPERAND STORAGE
-  logic [ELEM_BITS-1:0] elem_rdata;
+  // The element RAM holds checked data until its release, so it carries word
+  // parity in a side RAM. Index and last come from flops and counters, so an
+  // upset in the RAM can fail the window but never end the pass early or
+  // late.
+  logic [ELEM_BITS-1:0] elem_wdata, elem_rdata;
+  logic [PARITY_BITS-1:0] elem_parity;
   logic [2*FE-1:0] operand_rdata;
+  logic [OPERAND_PARITY_BITS-1:0] operand_parity;
+  logic [OPERAND_PARITY_BITS-1:0] operand_write_parity;
   logic [FE-1:0] x2_rdata, y2_rdata;
   logic select_valid;
   entry_t select_entry;
   curve_tag_t res_tag;
   logic res_take;
+
+  assign elem_wdata = {in_meta_i.infinity, in_scalar_i, in_y_i, in_x_i};
 
   gv_ram_1r1w #(
       .WIDTH(ELEM_BITS),
@@ -159,10 +191,23 @@ module gv_ingest_curve
       .clk_i  (clk_i),
       .we_i   (accept),
       .waddr_i(tail_q),
-      .wdata_i({in_meta_i, in_scalar_i, in_y_i, in_x_i}),
+      .wdata_i(elem_wdata),
       .re_i   (release_head),
       .raddr_i(head_q),
       .rdata_o(elem_rdata)
+  );
+
+  gv_ram_1r1w #(
+      .WIDTH(PARITY_BITS),
+      .DEPTH(ENTRIES)
+  ) u_elem_parity_ram (
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(tail_q),
+      .wdata_i(word_parity(elem_wdata)),
+      .re_i   (release_head),
+      .raddr_i(head_q),
+      .rdata_o(elem_parity)
   );
 
   gv_ram_1r1w #(
@@ -176,6 +221,21 @@ module gv_ingest_curve
       .re_i   (select_valid),
       .raddr_i(select_entry),
       .rdata_o(operand_rdata)
+  );
+
+  assign operand_write_parity = OPERAND_PARITY_BITS'(word_parity(ELEM_BITS'({in_y_i, in_x_i})));
+
+  gv_ram_1r1w #(
+      .WIDTH(OPERAND_PARITY_BITS),
+      .DEPTH(ENTRIES)
+  ) u_operand_parity_ram (
+      .clk_i  (clk_i),
+      .we_i   (accept && need_check),
+      .waddr_i(tail_q),
+      .wdata_i(operand_write_parity),
+      .re_i   (select_valid),
+      .raddr_i(select_entry),
+      .rdata_o(operand_parity)
   );
 
   assign res_tag  = curve_tag_t'(mul_res_tag_i);
@@ -218,7 +278,7 @@ module gv_ingest_curve
   logic [HOLD_COUNT_BITS-1:0] fresh_count, recheck_count, cube_count;
 
   assign cube_push = res_take && (res_tag.product == PROD_Y2);
-  assign recheck_push = verdict_valid && !verdict_good && verdict_first;
+  assign recheck_push = verdict_valid && !verdict_pass && verdict_first;
 
   gv_fifo #(
       .WIDTH(HOLD_BITS),
@@ -316,6 +376,15 @@ module gv_ingest_curve
     end
   end
 
+  // An operand read with a parity error taints its entry, whose verdict is
+  // then trusted neither way. The entry is taken as on the curve and the
+  // window is failed, so the retry checks the point again.
+  logic [OPERAND_PARITY_BITS-1:0] operand_read_parity;
+
+  assign operand_read_parity = OPERAND_PARITY_BITS'(word_parity(ELEM_BITS'(operand_rdata)));
+  assign taint_entry = stage_entry_q;
+  assign operand_taint = stage_move && (operand_read_parity != operand_parity);
+
   // REQUEST REGISTER
   fmul_ctrl_t req_ctrl_q;
   logic [FE-1:0] req_a_q, req_b_q, req_d_q;
@@ -402,6 +471,7 @@ module gv_ingest_curve
   assign verdict_entry = zero_entry_q;
   assign verdict_good  = !(|zero_chunk_q);
   assign verdict_first = !rechecked_q[zero_entry_q];
+  assign verdict_pass  = verdict_good || tainted_q[zero_entry_q];
 
   // FIRST BAD ELEMENT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -422,7 +492,7 @@ module gv_ingest_curve
       bad_index_o <= '0;
       recheck_o <= 1'b0;
     end else begin
-      if (verdict_valid && !verdict_good && !verdict_first) curve_bad_q <= 1'b1;
+      if (verdict_valid && !verdict_pass && !verdict_first) curve_bad_q <= 1'b1;
       recheck_o <= recheck_push;
       if (release_head) head_index_q <= head_index_q + 1'b1;
       bad_valid_o <= report_head;
@@ -437,23 +507,41 @@ module gv_ingest_curve
   assign stop_o = curve_bad_q || reported_q;
 
   // OUTPUT
-  logic out_valid_q;
+  logic out_valid_q, out_fresh_q, out_last_q;
+  logic [INDEX_BITS-1:0] out_meta_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_fresh_q <= 1'b0;
+      out_last_q <= 1'b0;
+      out_meta_index_q <= '0;
+      parity_fail_o <= 1'b0;
     end else if (flush_i) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= release_head;
+      out_valid_q   <= 1'b0;
+      out_fresh_q   <= 1'b0;
+      parity_fail_o <= 1'b0;
+    end else begin
+      if (out_free) out_valid_q <= release_head;
+      out_fresh_q   <= release_head;
+      parity_fail_o <= (out_fresh_q && (word_parity(elem_rdata) != elem_parity)) || operand_taint;
+      if (release_head) begin
+        out_meta_index_q <= head_index_q;
+        out_last_q <= last_q[head_q];
+      end
     end
   end
 
   assign out_valid_o = out_valid_q;
-  assign {out_meta_o, out_scalar_o, out_y_o, out_x_o} = elem_rdata;
+  assign {out_meta_o.infinity, out_scalar_o, out_y_o, out_x_o} = elem_rdata;
+  assign out_meta_o.index = out_meta_index_q;
+  assign out_meta_o.last = out_last_q;
 
   assign busy_o = (count_q != '0) || (inflight_q != '0) || stage_valid_q || req_valid_q ||
-      out_valid_q || zero_valid_q;
+      out_valid_q || out_fresh_q || parity_fail_o || zero_valid_q;
+
+  logic unused_in_index;
+  assign unused_in_index = ^in_meta_i.index;
 
   // ASSERTIONS
   logic [INDEX_BITS-1:0] out_index_q;
@@ -489,6 +577,11 @@ module gv_ingest_curve
   `GV_ASSERT(curve_one_recheck, recheck_push |-> !rechecked_q[verdict_entry])
   `GV_ASSERT(curve_bad_done, (bad_q & ~done_q) == '0)
   `GV_ASSERT(curve_count_bound, count_q <= count_t'(ENTRIES))
+  `GV_ASSERT(curve_in_index, accept |-> (in_meta_i.index == head_index_q + INDEX_BITS'(count_q)))
+  `GV_ASSERT(curve_entry_range, (int'(head_q) < ENTRIES) && (int'(tail_q) < ENTRIES))
+  `GV_ASSERT(curve_verdict_range, zero_valid_q |-> (int'(zero_entry_q) < ENTRIES))
+  `GV_ASSERT(curve_spare_clear, (used_q >> ENTRIES) == '0)
+  `GV_ASSERT(curve_taint_pending, operand_taint |-> used_q[stage_entry_q] && !done_q[stage_entry_q])
   `GV_ASSERT(curve_inflight_bound, inflight_q <= INFLIGHT_BITS'(2 * ENTRIES + 2))
   `GV_ASSERT(curve_single_report, bad_valid_o |=> !bad_valid_o)
   `GV_ASSERT(curve_nothing_after_report, reported_q |-> !release_head)
