@@ -483,6 +483,7 @@ module tb_gv_msm;
   function automatic bit sched_busy(input int b);
     return u_harness.dut.u_sched.u_table.u_busy.busy_q[b>>SCHED_BANK_BITS][b%(1<<SCHED_BANK_BITS)];
   endfunction
+`endif
 
   // SCHEDULER EVENTS
   // A case can require that an event was seen, so that it keeps reaching the path it aims at.
@@ -490,6 +491,7 @@ module tb_gv_msm;
   string sched_required[$];
   int store_peak = 0;  // collision store entries in use
 
+`ifndef GV_NETLIST
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_harness.dut.u_sched.u_table.do_wait_entry) sched_events["entry_wait"]++;
@@ -511,6 +513,8 @@ module tb_gv_msm;
     end
   end
 
+`endif
+
   function automatic void sched_events_check();
     $display("METRIC sched store_peak=%0d of %0d", store_peak, STORE_DEPTH);
     foreach (sched_events[name]) $display("METRIC sched %s=%0d", name, sched_events[name]);
@@ -519,6 +523,7 @@ module tb_gv_msm;
       mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
   endfunction
 
+`ifndef GV_NETLIST
   // A parking slot that the table stages hold or wrote in the last three cycles may be
   // overwritten before it is read again, so it is not chosen.
   function automatic bit sched_slot_quiet(input int b);
@@ -1515,6 +1520,7 @@ module tb_gv_msm;
   localparam int INFO_WORD_BITS = gv_padd_pkg::INFO_WORD_BITS;
   localparam int PADD_ROW_BITS = 3 * FE + INFO_WORD_BITS;
 
+`ifndef GV_NETLIST
   initial begin : padd_upset_engine
     string spec, piece;
     int upset_seq[$], upset_pass[$], upset_nth[$], upset_bit[$];
@@ -1557,5 +1563,6 @@ module tb_gv_msm;
       end
     end
   end
+`endif
 
 endmodule
