@@ -28,7 +28,8 @@ cells="$platform/verilog/stdcell"
 mkdir -p "$build"
 
 # SOURCES
-sources=(rtl/gv_pkg.sv rtl/gv_curve_pkg.sv)
+# The packages of the RTL file list, in its order, for the testbench.
+sources=($(grep -E '_pkg\.sv$' rtl/gv_msm.f | sed 's|^|rtl/|'))
 for macro in $(grep -oE '^ *fake(ram7|regfile)_[0-9x]+ ' "$netlist" | tr -d ' ' | sort -u); do
   sources+=("rtl/lib/asap7/$macro.sv")
 done
