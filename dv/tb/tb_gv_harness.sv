@@ -52,6 +52,10 @@ module tb_gv_harness
   logic [AXI_DATA_BITS-1:0] m_wdata, m_rdata;
   logic [AXI_STRB_BITS-1:0] m_wstrb;
 
+`ifdef GV_NETLIST
+  // The netlist of the layout build has its parameters bound.
+  gv_msm_f96 dut (
+`else
   gv_msm #(
       .FIELD_BITS       (FIELD_BITS),
       .SCALAR_BITS      (SCALAR_BITS),
@@ -66,6 +70,7 @@ module tb_gv_harness
       .R_ORDER          (R_ORDER),
       .SCHED_STORE_DEPTH(SCHED_STORE_DEPTH)
   ) dut (
+`endif
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .s_axil_awvalid_i(s_axil_awvalid_i),

@@ -346,6 +346,9 @@ module tb_gv_msm;
     reduce_open = 1'b0;
   endfunction
 
+`ifndef GV_NETLIST
+  // The netlist of the layout build has no inner names, so the probes of the multiplier
+  // results, the buckets and the upset engine are left out under GV_NETLIST.
   always @(posedge clk) begin
     if (reduce_open && rst_n) begin
       for (int i = 0; i < FMUL_CLIENTS; i++)
@@ -359,6 +362,7 @@ module tb_gv_msm;
       end
     end
   end
+`endif
 
   // HOST ACTIONS
   localparam int ACT_ABORT = 0;
@@ -514,6 +518,7 @@ module tb_gv_msm;
              cycle - upset_origin(i), what);
   endfunction
 
+`ifndef GV_NETLIST
   function automatic int pick_occupied(input int draw);
     int count = 0;
     for (int b = 0; b < NB; b++) count += u_harness.dut.u_reduce.occupied_q[b];
@@ -531,6 +536,7 @@ module tb_gv_msm;
   function automatic bit sched_busy(input int b);
     return u_harness.dut.u_sched.u_table.u_busy.busy_q[b>>SCHED_BANK_BITS][b%(1<<SCHED_BANK_BITS)];
   endfunction
+`endif
 
   // SCHEDULER EVENTS
   // A case can require that an event was seen, so that it keeps reaching the path it aims at.
@@ -538,6 +544,7 @@ module tb_gv_msm;
   string sched_required[$];
   int store_peak = 0;  // collision store entries in use
 
+`ifndef GV_NETLIST
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_harness.dut.u_sched.u_table.do_wait_entry) sched_events["entry_wait"]++;
@@ -559,6 +566,8 @@ module tb_gv_msm;
     end
   end
 
+`endif
+
   function automatic void sched_events_check();
     $display("METRIC sched store_peak=%0d of %0d", store_peak, STORE_DEPTH);
     foreach (sched_events[name]) $display("METRIC sched %s=%0d", name, sched_events[name]);
@@ -567,6 +576,7 @@ module tb_gv_msm;
       mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
   endfunction
 
+`ifndef GV_NETLIST
   // A parking slot that the table stages hold or wrote in the last three cycles may be
   // overwritten before it is read again, so it is not chosen.
   function automatic bit sched_slot_quiet(input int b);
@@ -745,6 +755,8 @@ module tb_gv_msm;
     end
   end
 
+`endif
+
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
@@ -764,7 +776,9 @@ module tb_gv_msm;
         reduce_close("read");
         host_event(EV_READ, current_seq, job_pass);
       end
+`ifndef GV_NETLIST
       if (pass_read_seen && !in_reduce && |u_harness.dut.u_fmul.res_valid_o) pass_mul_cycles++;
+`endif
       if (u_harness.m_arvalid && u_harness.m_arready) begin
         if (u_harness.m_arid == ID_DESC) begin
           longint unsigned slot;
@@ -795,6 +809,7 @@ module tb_gv_msm;
         reduce_close("record");
         in_reduce = 1'b0;
       end
+`ifndef GV_NETLIST
       if (u_harness.dut.accum_done) begin
         accum_check();
         pass_read_seen = 1'b0;
@@ -808,6 +823,7 @@ module tb_gv_msm;
         accum_cycle = cycle;
         host_event(EV_ACCUM, current_seq, job_pass);
       end
+`endif
     end else begin
       pass_read_seen = 1'b0;
       in_reduce = 1'b0;
@@ -815,6 +831,7 @@ module tb_gv_msm;
     end
   end
 
+`ifndef GV_NETLIST
   // BUCKET CHECK
   function automatic void bucket_entry(input int b, output logic occupied, output logic [FE-1:0] x,
                                        output logic [FE-1:0] y);
@@ -935,6 +952,7 @@ module tb_gv_msm;
     passes_seen[seq]++;
     pass_number++;
   endfunction
+`endif
 
   // RECORD CHECK
   function automatic string outcome_name(input int outcome);
@@ -1021,10 +1039,12 @@ module tb_gv_msm;
                  ));
     end
     if (bad != 0) mismatch($sformatf("job %0d: completion record differs", seq));
+`ifndef GV_NETLIST
     if (status == 0 && job_status[seq] == 0 && job_reads[seq] != 0 &&
         passes_seen[seq] != pass_total[seq])
       mismatch($sformatf(
                "job %0d: %0d passes ended, expected %0d", seq, passes_seen[seq], pass_total[seq]));
+`endif
     if (job_status[seq] == 0 && job_reads[seq] != 0 && !arrays_read[seq])
       mismatch($sformatf("job %0d completed without reading its arrays", seq));
   endtask
@@ -1555,6 +1575,7 @@ module tb_gv_msm;
   localparam int INFO_WORD_BITS = gv_padd_pkg::INFO_WORD_BITS;
   localparam int PADD_ROW_BITS = 3 * FE + INFO_WORD_BITS;
 
+`ifndef GV_NETLIST
   initial begin : padd_upset_engine
     string spec, piece;
     int upset_seq[$], upset_pass[$], upset_nth[$], upset_bit[$];
@@ -1597,5 +1618,6 @@ module tb_gv_msm;
       end
     end
   end
+`endif
 
 endmodule
