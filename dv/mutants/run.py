@@ -14,6 +14,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
 FILELIST = "rtl/gv_msm.f"
 GENERATED = {"gv_curve_pkg.sv"}
+MUTANTS = 30
+MAX_WAIVED = 2
 SKIP_COPY = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir")
 
 # Lines that hold no logic of their own
@@ -122,10 +124,44 @@ def list_candidates(root):
 
 def load_table():
     with TABLE.open() as handle:
-        rows = [row for row in csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE)]
+        body = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
     for row in rows:
         row["cases"] = row["case"].split(",")
     return rows
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def locate(root, row):
+    """Line number of the mutant in the file under root, found by its whole line text.
+
+    The recorded number is only a hint, because other changes move lines. The
+    line is the n-th of the lines that hold its text, as the occurrence column
+    says, and the count of such lines must not have changed, or the choice
+    would be a guess.
+    """
+    path = root / row["file"]
+    if not path.exists():
+        return 0, f"{row['file']} no longer exists"
+    lines = path.read_text().splitlines()
+    text = squeeze(row["text"])
+    index, _, count = row["occurrence"].partition("/")
+    matches = [number for number, line in enumerate(lines, 1) if squeeze(line) == text]
+    if not matches:
+        return 0, f"{row['file']} no longer holds the line '{row['text']}', so the mutant must be redrawn"
+    if len(matches) != int(count):
+        places = ", ".join(map(str, matches))
+        return 0, (f"{row['file']} holds the line '{row['text']}' {len(matches)} times (lines {places}) "
+                   f"where the table expects {count}, so its occurrence must be set again")
+    number = matches[int(index) - 1]
+    if lines[number - 1].count(row["old"]) != 1:
+        return 0, f"{row['file']}:{number} does not hold the old text '{row['old']}' exactly once"
+    if number in assertion_blocks(path):
+        return 0, f"{row['file']}:{number} is inside an assertion block"
+    return number, ""
 
 
 def make_copy(source, target):
@@ -134,19 +170,11 @@ def make_copy(source, target):
     shutil.copytree(source, target, ignore=SKIP_COPY, symlinks=True)
 
 
-def apply_mutant(copy, row):
-    """Replaces old with new on the listed line, or fails if the line no longer holds old."""
+def apply_mutant(copy, row, number):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    old = row["old"]
-    if number in assertion_blocks(path):
-        return f"{row['file']}:{number} is inside an assertion block"
-    if number > len(lines) or lines[number - 1].count(old) != 1:
-        return f"{row['file']}:{number} does not hold the old text exactly once"
-    lines[number - 1] = lines[number - 1].replace(old, row["new"])
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
     path.write_text("".join(lines))
-    return ""
 
 
 def builds(copy, log):
@@ -181,13 +209,11 @@ def run_case(copy, case, out, timeout):
     return "ERROR", tail[-1] if tail else "no result"
 
 
-def check_mutant(row, source, work, timeout):
+def check_mutant(row, number, source, work, timeout):
     start = time.time()
     copy = work / row["id"] / "repo"
     make_copy(source, copy)
-    problem = apply_mutant(copy, row)
-    if problem:
-        return row, "NOT APPLIED", problem, time.time() - start
+    apply_mutant(copy, row, number)
     if not builds(copy, work / row["id"] / "lint.log"):
         return row, "BUILD ERROR", "the mutant does not elaborate", time.time() - start
     for case in row["cases"]:
@@ -215,6 +241,20 @@ def check_baseline(source, work, cases, timeout, jobs):
     return failures
 
 
+def write_lines(rows, numbers):
+    """Rewrites the line column of the table with the lines found now."""
+    text = TABLE.read_text().splitlines(keepends=True)
+    header = next(index for index, line in enumerate(text) if not line.startswith("#"))
+    columns = text[header].rstrip("\n").split("\t")
+    position = columns.index("line")
+    for index in range(header + 1, len(text)):
+        fields = text[index].rstrip("\n").split("\t")
+        if fields[0] in numbers:
+            fields[position] = str(numbers[fields[0]])
+            text[index] = "\t".join(fields) + "\n"
+    TABLE.write_text("".join(text))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--source", default=str(ROOT), help="repository to copy")
@@ -223,6 +263,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per case")
     parser.add_argument("--id", action="append", default=[], help="run only these mutants")
     parser.add_argument("--candidates", action="store_true", help="list the candidate lines and stop")
+    parser.add_argument("--locate", action="store_true", help="find every mutant's line and stop")
+    parser.add_argument("--write-lines", action="store_true",
+                        help="with --locate, write the lines found into the table")
     args = parser.parse_args()
 
     source = pathlib.Path(args.source).resolve()
@@ -231,35 +274,77 @@ def main():
         return 0
 
     rows = load_table()
-    if args.id:
+    problems = []
+    if not args.id:
+        controls = sum(1 for row in rows if row["class"] == "control")
+        if len(rows) != MUTANTS or controls != MUTANTS // 2:
+            problems.append(f"the table holds {len(rows)} mutants, {controls} of them control, "
+                            f"where {MUTANTS} are needed, half of them control")
+        waivers = sum(1 for row in rows if row["waiver"] != "")
+        if waivers > MAX_WAIVED:
+            problems.append(f"{waivers} mutants are waived, at most {MAX_WAIVED} may be")
+    else:
+        unknown = sorted(set(args.id) - {row["id"] for row in rows})
+        if unknown:
+            problems.append(f"no mutant {', '.join(unknown)} in the table")
         rows = [row for row in rows if row["id"] in args.id]
+
+    # LOCATE
+    numbers = {}
+    for row in rows:
+        number, problem = locate(source, row)
+        if problem:
+            problems.append(f"{row['id']}: {problem}")
+            continue
+        numbers[row["id"]] = number
+        moved = f", recorded at {row['line']}" if number != int(row["line"]) else ""
+        if args.locate or moved:
+            print(f"{row['id']:4} {row['file']}:{number}{moved}")
+    if args.locate:
+        if args.write_lines and not problems:
+            write_lines(rows, numbers)
+            print(f"line numbers written to {TABLE.relative_to(ROOT)}")
+        for problem in problems:
+            print(f"FAIL {problem}")
+        return 1 if problems else 0
+    if problems:
+        for problem in problems:
+            print(f"FAIL {problem}")
+        print("mutants: not run, the table does not match the RTL")
+        return 1
+
     work = pathlib.Path(args.out).resolve()
     work.mkdir(parents=True, exist_ok=True)
     start = time.time()
 
-    cases = {case for row in rows if row["waiver"] == "" for case in row["cases"]}
+    cases = {case for row in rows for case in row["cases"]}
     failures = check_baseline(source, work, cases, args.timeout, args.jobs)
     if failures:
         print(f"baseline fails {', '.join(sorted(failures))}, so no kill can be judged")
         return 1
 
+    # Waived mutants run too, so that a waiver whose mutant is now killed shows up
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(check_mutant, row, source, work, args.timeout) for row in rows if row["waiver"] == ""]
+        futures = [pool.submit(check_mutant, row, numbers[row["id"]], source, work, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, state, detail, seconds = future.result()
+            if row["waiver"] != "" and state == "SURVIVED":
+                state, detail = "WAIVED", row["waiver"]
             results.append((row, state))
-            print(f"{row['id']:4} {state:11} {row['file']}:{row['line']} ({seconds:.0f} s) {detail}", flush=True)
+            place = f"{row['file']}:{numbers[row['id']]}"
+            print(f"{row['id']:4} {state:11} {place} ({seconds:.0f} s) {detail}", flush=True)
 
-    waived = [row for row in rows if row["waiver"] != ""]
-    for row in waived:
-        print(f"{row['id']:4} WAIVED      {row['file']}:{row['line']} {row['waiver']}")
     killed = sum(1 for _, state in results if state == "KILLED")
-    unkilled = sorted(row["id"] for row, state in results if state != "KILLED")
+    waived = sorted(row["id"] for row, state in results if state == "WAIVED")
+    unkilled = sorted(row["id"] for row, state in results if state not in ("KILLED", "WAIVED"))
+    stale = sorted(row["id"] for row, state in results if state == "KILLED" and row["waiver"] != "")
+    if stale:
+        print(f"waived but now killed, so the waiver can go: {' '.join(stale)}")
     names = f" ({' '.join(unkilled)})" if unkilled else ""
     print(f"mutants: {killed} killed, {len(waived)} waived, {len(unkilled)} not killed{names} "
           f"in {time.time() - start:.0f} s")
-    return 1 if unkilled or len(waived) > 2 else 0
+    return 1 if unkilled else 0
 
 
 if __name__ == "__main__":
