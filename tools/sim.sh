@@ -48,7 +48,7 @@ fi
 
 # Verilator stands in where line and branch coverage are needed.
 args=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module "$top" -Mdir "$build/obj"
-      -O2 --x-assign unique --x-initial unique -j 0)
+      -O2 --x-assign unique --x-initial unique -j "${SIM_BUILD_JOBS:-0}")
 [ "$coverage" = 1 ] && args+=(--coverage-line --coverage-user)
 for list in "${filelists[@]}"; do args+=(-F "$list"); done
 for define in "${defines[@]}"; do args+=("+define+$define"); done
