@@ -3,13 +3,14 @@
 
 import argparse
 import collections
-import concurrent.futures
+import heapq
 import json
 import os
 import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -19,8 +20,12 @@ import run_tests  # noqa: E402
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 KINDS = {"v_line": "line", "v_branch": "branch", "v_user": "user"}
 UNITS = ("host", "ingest", "recode", "sched", "fmul", "finv", "padd", "reduce", "lib")
+HEADER = "# SystemC::Coverage-3"
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+BUILD_ENV = dict(os.environ)
 
 
+# CASES
 def build_key(case):
     if case.get("kind") == "unit":
         return ("unit", case["top"], tuple(case["filelists"]), tuple(case.get("defines", [])))
@@ -36,44 +41,193 @@ def prepare(path, case, work, log):
     return gen.returncode == 0
 
 
+def check_data(data):
+    """Empty when the file is a whole coverage file, else what is wrong with it."""
+    if not data.exists() or data.stat().st_size == 0:
+        return "no coverage data written"
+    with data.open(errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if number == 1 and line != HEADER:
+                return f"{data.name} does not start with '{HEADER}'"
+            if number > 1 and not POINT.match(line):
+                return f"{data.name}:{number} cannot be parsed"
+    return ""
+
+
 def run_case(path, case, out, group_dir, built, timeout):
-    """Builds the group's binary with the first case, and runs later cases on that binary."""
-    work = out / "cases" / case["name"]
+    """Runs one case, building the group's binary when built is false.
+
+    Returns the name, a state (PASS, FAIL, BUILD, DATA, TIMEOUT or GEN), a
+    detail line and the seconds taken.
+    """
+    name = case["name"]
+    work = out / "cases" / name
     work.mkdir(parents=True, exist_ok=True)
     data = work / "coverage.dat"
     data.unlink(missing_ok=True)
+    binary = group_dir / "obj" / f"V{case.get('top', 'tb_gv_msm')}"
     start = time.time()
     with (work / "run.log").open("w") as log:
         if not prepare(path, case, work, log):
-            return case["name"], False, "case generation failed", time.time() - start
+            return name, "GEN", "case generation failed", time.time() - start
         cmd = run_tests.sim_command(case, path, work, "verilator")
         cmd[cmd.index("--build") + 1] = str(group_dir)
         plusargs = [cmd[i + 1] for i, word in enumerate(cmd) if word == "--plusarg"]
         if built:
-            binary = group_dir / "obj" / f"V{case.get('top', 'tb_gv_msm')}"
             cmd = [str(binary), f"+verilator+seed+{case.get('seed', 1)}", "+verilator+rand+reset+2",
                    "+verilator+error+limit+1000", f"+verilator+coverage+file+{data}"] + plusargs
         else:
             cmd.insert(1, "--coverage")
+            (group_dir / "coverage.dat").unlink(missing_ok=True)
         log.write(" ".join(cmd) + "\n")
         log.flush()
         try:
-            sim = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout)
+            sim = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout,
+                                 env=BUILD_ENV)
         except subprocess.TimeoutExpired:
-            return case["name"], False, f"no result within {timeout} s", time.time() - start
-    if not built and (group_dir / "coverage.dat").exists():
-        (group_dir / "coverage.dat").rename(data)
+            return name, "TIMEOUT", f"no result within {timeout} s", time.time() - start
+    seconds = time.time() - start
+    if not built:
+        if not binary.exists():
+            return name, "BUILD", f"Verilator build failed, see {group_dir / 'verilator_build.log'}", seconds
+        if (group_dir / "coverage.dat").exists():
+            (group_dir / "coverage.dat").rename(data)
+
     lines = [line.strip() for line in (work / "run.log").read_text(errors="replace").splitlines()]
     passed = sim.returncode == 0 and any(line in run_tests.PASS_MARKS for line in lines)
     passed = passed and not any(line.startswith("TEST FAILED") for line in lines)
     detail = next((line for line in lines if line.startswith(("TEST FAILED", "FAIL", "%Error", "Error"))), "")
-    if not data.exists():
-        passed, detail = False, detail or "no coverage data written"
-    if not passed and not detail:
-        detail = f"exit {sim.returncode}, no pass line"
-    return case["name"], passed, detail, time.time() - start
+    problem = check_data(data)
+    if problem:
+        return name, "DATA", f"{problem} ({detail or f'exit {sim.returncode}'})", seconds
+    if not passed:
+        return name, "FAIL", detail or f"exit {sim.returncode}, no pass line", seconds
+    return name, "PASS", "", seconds
 
 
+class Scheduler:
+    """Runs the cases on a fixed number of threads, costliest work first.
+
+    The cheapest case of each group builds its binary, so that the costly
+    cases of the group start as early as possible. A builder ranks by the
+    costliest case it unlocks.
+    """
+
+    def __init__(self, groups, out, group_dirs, timeout, record):
+        self.groups = groups
+        self.out = out
+        self.group_dirs = group_dirs
+        self.timeout = timeout
+        self.record = record
+        self.lock = threading.Condition()
+        self.queue = []
+        self.pending = 0
+        self.order = 0
+        for key, members in groups.items():
+            members.sort(key=lambda item: item[1].get("cost", 1))
+            rank = max(case.get("cost", 1) for _, case in members) + 1
+            self.push(rank, key, members[0], False)
+
+    def push(self, rank, key, member, built):
+        self.order += 1
+        heapq.heappush(self.queue, (-rank, self.order, key, member, built))
+        self.pending += 1
+
+    def worker(self):
+        while True:
+            with self.lock:
+                while not self.queue and self.pending:
+                    self.lock.wait()
+                if not self.queue:
+                    return
+                _, _, key, (path, case), built = heapq.heappop(self.queue)
+            try:
+                result = run_case(path, case, self.out, self.group_dirs[key], built, self.timeout)
+            except Exception as error:  # noqa: BLE001, a crash of one case must not stop the others
+                result = (case["name"], "BUILD" if not built else "ERROR", f"runner error: {error}", 0.0)
+            with self.lock:
+                self.record(result)
+                if not built:
+                    for later_path, later_case in self.groups[key][1:]:
+                        if result[1] == "BUILD":
+                            self.record((later_case["name"], "BUILD", "its group's build failed", 0.0))
+                        else:
+                            self.push(later_case.get("cost", 1), key, (later_path, later_case), True)
+                self.pending -= 1
+                self.lock.notify_all()
+
+    def run(self, jobs):
+        threads = [threading.Thread(target=self.worker) for _ in range(jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+
+# EXCLUSIONS
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def load_waivers():
+    """Exclusions as (kind, file, first, last, reason), found by the text of their lines.
+
+    A span starts at the one line of the file whose text is the first text, and
+    ends at the next line, from there on, whose text is the last text. Its
+    length must still be the length written for it, so that code added inside
+    a span or a changed line fails the check instead of being excluded.
+    """
+    waivers, problems = [], []
+    if not WAIVERS.exists():
+        return waivers, [f"{WAIVERS.relative_to(ROOT)} is missing"]
+    for number, raw in enumerate(WAIVERS.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        place = f"{WAIVERS.name}:{number}"
+        fields = raw.split("\t")
+        if len(fields) != 6:
+            problems.append(f"{place}: needs six tab-separated fields (kind, file, first, last, lines, reason)")
+            continue
+        kind, source, first, last, length, reason = (field.strip() for field in fields)
+        if kind not in ("line", "branch", "any"):
+            problems.append(f"{place}: kind '{kind}' is not line, branch or any, and a cover point is never waived")
+            continue
+        if len(reason.split()) < 4:
+            problems.append(f"{place}: the reason must be written out")
+            continue
+        path = ROOT / source
+        if not path.exists():
+            problems.append(f"{place}: {source} does not exist")
+            continue
+        lines = [squeeze(line) for line in path.read_text().splitlines()]
+        starts = [index for index, line in enumerate(lines, 1) if line == squeeze(first)]
+        if len(starts) != 1:
+            problems.append(f"{place}: {source} holds the first line '{first}' {len(starts)} times, not once")
+            continue
+        low = starts[0]
+        ends = [index for index, line in enumerate(lines[low - 1:], low) if line == squeeze(last or first)]
+        if not ends:
+            problems.append(f"{place}: {source} holds no line '{last}' after line {low}")
+            continue
+        high = ends[0]
+        if not length.isdigit() or high - low + 1 != int(length):
+            problems.append(f"{place}: the span of {source} is now lines {low} to {high} "
+                            f"({high - low + 1} lines, written as {length}); read it again before changing it")
+            continue
+        waivers.append((kind, source, low, high, reason))
+    return waivers, problems
+
+
+def waiver_of(key, waivers):
+    kind, source, line = key[0], key[1], key[2]
+    for index, (w_kind, w_source, low, high, _) in enumerate(waivers):
+        if w_kind in (kind, "any") and source == w_source and low <= line <= high:
+            return index
+    return None
+
+
+# COVERAGE DATA
 def parse_point(text):
     fields = {}
     for item in text.split("\x01"):
@@ -84,48 +238,28 @@ def parse_point(text):
 
 
 def load_points(merged):
-    """Coverage points of rtl/, merged over instances and builds."""
+    """Coverage points of rtl/, merged over instances and builds, and the unparsed lines."""
     points = collections.defaultdict(int)
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for line in merged.read_text(errors="replace").splitlines():
-        match = pattern.match(line)
+    problems = []
+    for number, line in enumerate(merged.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and line == HEADER:
+            continue
+        match = POINT.match(line)
         if not match:
+            problems.append(f"{merged.name}:{number} cannot be parsed")
             continue
         fields = parse_point(match.group(1))
-        kind = KINDS.get(fields.get("page", "").split("/")[0])
+        page = fields.get("page", "").split("/")[0]
+        if page not in KINDS:
+            problems.append(f"{merged.name}:{number} has an unknown kind of point '{page}'")
+            continue
         source = fields.get("f", "")
-        if kind is None or "/rtl/" not in "/" + source:
+        if "/rtl/" not in "/" + source:
             continue
         source = source[source.index("rtl/"):] if not source.startswith("rtl/") else source
-        key = (kind, source, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
+        key = (KINDS[page], source, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
         points[key] += int(match.group(2))
-    return points
-
-
-def load_waivers():
-    waivers = []
-    if not WAIVERS.exists():
-        return waivers, []
-    problems = []
-    for number, line in enumerate(WAIVERS.read_text().splitlines(), 1):
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        parts = line.split(None, 2)
-        if len(parts) < 3 or len(parts[2]) < 10:
-            problems.append(f"{WAIVERS.name}:{number}: a waiver needs a kind, a place and a written reason")
-            continue
-        kind, place, reason = parts
-        source, _, span = place.partition(":")
-        low, _, high = span.partition("-")
-        waivers.append((kind, source, int(low or 0), int(high or low or 10**9), reason))
-    return waivers, problems
-
-
-def waived(key, waivers):
-    kind, source, line = key[0], key[1], key[2]
-    return any((w_kind in (kind, "any")) and source == w_source and low <= line <= high
-               for w_kind, w_source, low, high, _ in waivers)
+    return points, problems
 
 
 def unit_of(source):
@@ -133,13 +267,20 @@ def unit_of(source):
     return parts[1] if len(parts) > 2 and parts[1] in UNITS else "top"
 
 
+def cover_name(key):
+    line = (ROOT / key[1]).read_text().splitlines()[key[2] - 1] if (ROOT / key[1]).exists() else ""
+    match = re.search(r"`GV_COVER\((\w+)", line)
+    return match.group(1) if match else key[4] or "cover point"
+
+
 def report(points, waivers, threshold, missed_out):
     table = collections.defaultdict(lambda: [0, 0])
     excluded = collections.Counter()
     missed = []
     for key, count in sorted(points.items()):
-        if waived(key, waivers):
-            excluded[key[0]] += 1
+        index = waiver_of(key, waivers)
+        if index is not None:
+            excluded[index] += 1
             continue
         for group in (unit_of(key[1]), "total"):
             table[(group, key[0])][0] += count > 0
@@ -154,13 +295,26 @@ def report(points, waivers, threshold, missed_out):
     print(f"{'unit':8} {'line':>20} {'branch':>20} {'cover points':>20}")
     for group in [u for u in UNITS + ("top",) if any(table[(u, k)][1] for k in KINDS.values())] + ["total"]:
         print(f"{group:8} {cell(group, 'line'):>20} {cell(group, 'branch'):>20} {cell(group, 'user'):>20}")
-    print(f"excluded by {WAIVERS.name}: " + ", ".join(f"{excluded[k]} {k}" for k in KINDS.values()))
+
+    failures = []
+    for index, (kind, source, low, high, reason) in enumerate(waivers):
+        print(f"excluded {excluded[index]:4d} {kind} points of {source}:{low}-{high}, {reason}")
+        if excluded[index] == 0:
+            failures.append(f"the exclusion of {source}:{low}-{high} excludes no point")
     with missed_out.open("w") as handle:
         for kind, source, line, column, comment in missed:
             handle.write(f"{kind:6} {source}:{line} {comment}\n")
     print(f"points never hit: {len(missed)}, listed in {missed_out}")
+    for key in missed:
+        if key[0] == "user":
+            print(f"cover point never reached: {cover_name(key)} at {key[1]}:{key[2]}")
 
-    failures = []
+    figures = []
+    for kind, label in (("line", "lines"), ("branch", "branches"), ("user", "cover points")):
+        hit, total = table[("total", kind)]
+        figures.append(f"{label} {100.0 * hit / max(total, 1):.1f}% ({hit} of {total})")
+    print("measured on rtl/: " + ", ".join(figures))
+
     for kind in ("line", "branch"):
         hit, total = table[("total", kind)]
         if total == 0:
@@ -168,8 +322,10 @@ def report(points, waivers, threshold, missed_out):
         elif 100.0 * hit / total < threshold:
             failures.append(f"{kind} coverage {100.0 * hit / total:.1f}% is under {threshold}%")
     hit, total = table[("total", "user")]
-    if hit < total:
-        failures.append(f"{total - hit} of {total} cover points never hit")
+    if total == 0:
+        failures.append("no cover points found")
+    elif hit < total:
+        failures.append(f"{total - hit} of {total} cover points never reached")
     return failures
 
 
@@ -179,70 +335,85 @@ def main():
     parser.add_argument("--case", action="append", default=[])
     parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per case")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compile jobs of each Verilator build, the cores shared out over --jobs when 0")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true", help="merge and report the data of an earlier run")
     args = parser.parse_args()
 
+    start = time.time()
+    cores = os.cpu_count() or 2
+    BUILD_ENV["SIM_BUILD_JOBS"] = str(args.build_jobs or max(1, cores // max(args.jobs, 1)))
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
     waivers, failures = load_waivers()
     known = run_tests.load_known()
     results = []
 
+    def record(result):
+        name, state, detail, seconds = result
+        results.append((name, state, detail))
+        shown = state
+        if state == "FAIL" and name in known:
+            shown = "KNOWN"
+        elif state == "PASS" and name in known:
+            shown = "PASS (listed as a known issue)"
+        print(f"{shown:6} {name} ({seconds:.0f} s) {detail}".rstrip(), flush=True)
+
+    cases = run_tests.load_cases(args.suite or ["ci"], set(args.case))
+    if not cases:
+        print("no test case selected")
+        return 1
     if not args.report_only:
-        cases = run_tests.load_cases(args.suite or ["ci"], set(args.case))
-        if not cases:
-            print("no test case selected")
-            return 1
+        for stale in (out / "cases").glob("*/coverage.dat"):
+            stale.unlink()
         groups = collections.OrderedDict()
-        for path, case in sorted(cases, key=lambda item: -item[1].get("cost", 1)):
+        for path, case in cases:
             groups.setdefault(build_key(case), []).append((path, case))
         group_dirs = {key: out / "builds" / f"b{index}" for index, key in enumerate(groups)}
         (out / "builds.json").write_text(json.dumps({str(d): list(map(str, k)) for k, d in group_dirs.items()},
                                                     indent=1))
+        print(f"{len(cases)} cases in {len(groups)} builds, {args.jobs} at a time", flush=True)
+        Scheduler(groups, out, group_dirs, args.timeout, record).run(args.jobs)
 
-        def record(result):
-            name, passed, detail, seconds = result
-            results.append((name, passed))
-            state = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
-            print(f"{state:6} {name} ({seconds:.0f} s) {detail if not passed else ''}".rstrip(), flush=True)
-
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            first = {pool.submit(run_case, *members[0], out, group_dirs[key], False, args.timeout): key
-                     for key, members in groups.items()}
-            later = []
-            for future in concurrent.futures.as_completed(first):
-                record(future.result())
-                key = first[future]
-                top = groups[key][0][1].get("top", "tb_gv_msm")
-                binary = group_dirs[key] / "obj" / f"V{top}"
-                for path, case in groups[key][1:]:
-                    if binary.exists():
-                        later.append(pool.submit(run_case, path, case, out, group_dirs[key], True, args.timeout))
-                    else:
-                        record((case["name"], False, "its build failed", 0.0))
-            for future in concurrent.futures.as_completed(later):
-                record(future.result())
-
-    data = sorted((out / "cases").glob("*/coverage.dat"))
+    # Only the data of the selected cases is merged, and each must have its file
+    data = []
+    for _, case in cases:
+        path = out / "cases" / case["name"] / "coverage.dat"
+        problem = check_data(path)
+        if problem:
+            if args.report_only:
+                failures.append(f"{case['name']}: {problem}")
+        else:
+            data.append(path)
     if not data:
-        print("no coverage data")
+        print("FAIL no coverage data")
         return 1
     merged = out / "merged.dat"
-    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data], check=True,
-                   stdout=subprocess.DEVNULL)
+    merge = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
+                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if merge.returncode != 0 or not merged.exists():
+        print(merge.stdout)
+        print("FAIL verilator_coverage could not merge the coverage data")
+        return 1
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
                     str(merged)], stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     print(f"merged {len(data)} runs into {merged}")
-    failures += report(load_points(merged), waivers, args.threshold, out / "missed.txt")
+    points, problems = load_points(merged)
+    failures += problems
+    failures += report(points, waivers, args.threshold, out / "missed.txt")
 
-    failed = [name for name, passed in results if not passed and name not in known]
+    failed = sorted(name for name, state, _ in results if state != "PASS" and not (state == "FAIL" and name in known))
+    known_failed = sorted(name for name, state, _ in results if state == "FAIL" and name in known)
+    if known_failed:
+        print(f"known issues, failing as listed in {run_tests.KNOWN.relative_to(ROOT)}: {', '.join(known_failed)}")
     if failed:
-        failures.append(f"cases failed under Verilator: {', '.join(sorted(failed))}")
+        failures.append(f"cases that failed, did not build or left no coverage data under Verilator: "
+                        f"{', '.join(failed)}")
     for failure in failures:
         print(f"FAIL {failure}")
-    print("coverage " + ("passed" if not failures else "failed"))
+    print(f"coverage {'passed' if not failures else 'failed'} in {time.time() - start:.0f} s")
     return 1 if failures else 0
 
 
