@@ -278,7 +278,7 @@ def report(points, waivers, threshold, missed_out):
     excluded = collections.Counter()
     missed = []
     for key, count in sorted(points.items()):
-        index = waiver_of(key, waivers)
+        index = waiver_of(key, waivers) if key[0] != "user" else None
         if index is not None:
             excluded[index] += 1
             continue
