@@ -774,10 +774,13 @@ module gv_padd
   `GV_ASSERT(padd_contexts_inner, (contexts_live - contexts_out) <= INNER_BOUND, clk_i,
              rst_ni && !flush_i)
   `GV_ASSERT(padd_contexts_out, contexts_out <= OUT_BOUND, clk_i, rst_ni && !flush_i)
+
+  // The adder is the multiplier's first client, so a request is refused only
+  // in the cycle after reset, when none can be pending.
+  `GV_ASSERT(padd_mul_never_refused, mul_req_valid_o |-> mul_req_ready_i)
 `endif
 
   // COVERAGE
-  `GV_COVER(padd_mul_stall, mul_req_valid_o && !mul_req_ready_i)
   `GV_COVER(padd_doubling, mul_fire && (s1_tag.product == PROD_T))
   `GV_COVER(padd_out_stall, out_valid_q && !out_fire)
   `GV_COVER(padd_batch_free, batch_free_valid_o)
