@@ -27,7 +27,11 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   rate SEQ MIN                          least accumulation rate of its passes after the first
   upset SEQ PASS MUL FROM MODE N BUCKET CLIENT BIT0 BIT1
                                         one upset in pass PASS of job SEQ, retries counted as
-                                        passes; MUL 1 for a multiplier result, 0 for a bucket entry;
+                                        passes; MUL 1 for a multiplier result, 0 for a bucket entry,
+                                        2 for a fetch RAM word (BUCKET 0 the scalar landing RAM, 1
+                                        the first point beat RAM, 2 and 3 the on-curve hold
+                                        buffer's element and operand RAMs, N the N-th write of
+                                        that RAM in the pass, MODE 0 only);
                                         FROM 0 counts from the pass's first read, 1 from accum_done,
                                         2 from the upset listed before it, whose bucket it takes
                                         and which it must meet before accum_done (MODE 1 only);
@@ -73,6 +77,8 @@ STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTE
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
 ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
+UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2}
+LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2, "operand": 3}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
 
@@ -337,7 +343,12 @@ class CaseWriter:
 
     def write_upsets(self, seq, job, passes):
         for upset in job.get("upsets", []):
-            mul = upset["target"] == "mul"
+            target = UPSET_TARGETS[upset["target"]]
+            if target == 2:
+                # The N-th write of a fetch RAM in a pass holds element N - 1
+                self.emit("upset", seq, upset["pass"], target, 0, 0, upset["element"] + 1,
+                          LANDING_RAMS[upset["ram"]], -1, upset["bits"][0], -1)
+                continue
             by_cycle = "cycle" in upset
             bucket = upset.get("bucket", -1)
             if bucket == "auto":
@@ -348,7 +359,7 @@ class CaseWriter:
             origin = UPSET_ORIGINS[upset.get("from", "read")]
             if origin == 2 and not by_cycle:
                 raise ValueError("an upset that follows another needs a cycle offset")
-            self.emit("upset", seq, upset["pass"], int(mul), origin,
+            self.emit("upset", seq, upset["pass"], target, origin,
                       int(by_cycle), upset["cycle"] if by_cycle else upset["nth"], bucket,
                       upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
 
