@@ -136,32 +136,48 @@ def squeeze(text):
 
 
 def locate(root, row):
-    """Line number of the mutant in the file under root, found by its whole line text.
+    """Line number of the mutant in the file under root, a problem and a note.
 
     The recorded number is only a hint, because other changes move lines. The
-    line is the n-th of the lines that hold its text, as the occurrence column
-    says, and the count of such lines must not have changed, or the choice
-    would be a guess.
+    line is the n-th of the lines that hold its whole text, as the occurrence
+    column says, and the count of such lines must not have changed, or the
+    choice would be a guess. When the line text is gone but the old text is
+    still on exactly one line of the file, that line is taken and reported.
     """
     path = root / row["file"]
     if not path.exists():
-        return 0, f"{row['file']} no longer exists"
+        return 0, f"{row['file']} no longer exists", ""
     lines = path.read_text().splitlines()
     text = squeeze(row["text"])
     index, _, count = row["occurrence"].partition("/")
     matches = [number for number, line in enumerate(lines, 1) if squeeze(line) == text]
+    note = ""
     if not matches:
-        return 0, f"{row['file']} no longer holds the line '{row['text']}', so the mutant must be redrawn"
-    if len(matches) != int(count):
+        holders = [number for number, line in enumerate(lines, 1) if row["old"] in line]
+        if len(holders) != 1:
+            return 0, (f"{row['file']} no longer holds the line '{row['text']}', and the old text is on "
+                       f"{len(holders)} lines, so the mutant must be redrawn"), ""
+        number = holders[0]
+        note = f"line text changed to '{squeeze(lines[number - 1])}'"
+    elif len(matches) != int(count):
         places = ", ".join(map(str, matches))
         return 0, (f"{row['file']} holds the line '{row['text']}' {len(matches)} times (lines {places}) "
-                   f"where the table expects {count}, so its occurrence must be set again")
-    number = matches[int(index) - 1]
+                   f"where the table expects {count}, so its occurrence must be set again"), ""
+    else:
+        number = matches[int(index) - 1]
     if lines[number - 1].count(row["old"]) != 1:
-        return 0, f"{row['file']}:{number} does not hold the old text '{row['old']}' exactly once"
+        return 0, f"{row['file']}:{number} does not hold the old text '{row['old']}' exactly once", ""
     if number in assertion_blocks(path):
-        return 0, f"{row['file']}:{number} is inside an assertion block"
-    return number, ""
+        return 0, f"{row['file']}:{number} is inside an assertion block", ""
+    return number, "", note
+
+
+def occurrence(root, row, number):
+    """Text and occurrence of the line, as the table writes them."""
+    lines = (root / row["file"]).read_text().splitlines()
+    text = squeeze(lines[number - 1])
+    matches = [index for index, line in enumerate(lines, 1) if squeeze(line) == text]
+    return text, f"{matches.index(number) + 1}/{len(matches)}"
 
 
 def make_copy(source, target):
@@ -241,16 +257,19 @@ def check_baseline(source, work, cases, timeout, jobs):
     return failures
 
 
-def write_lines(rows, numbers):
-    """Rewrites the line column of the table with the lines found now."""
+def write_lines(source, rows, numbers):
+    """Rewrites the line, text and occurrence columns of the table from the lines found now."""
+    found = {row["id"]: (numbers[row["id"]],) + occurrence(source, row, numbers[row["id"]])
+             for row in rows if row["id"] in numbers}
     text = TABLE.read_text().splitlines(keepends=True)
     header = next(index for index, line in enumerate(text) if not line.startswith("#"))
     columns = text[header].rstrip("\n").split("\t")
-    position = columns.index("line")
+    places = [columns.index(name) for name in ("line", "text", "occurrence")]
     for index in range(header + 1, len(text)):
         fields = text[index].rstrip("\n").split("\t")
-        if fields[0] in numbers:
-            fields[position] = str(numbers[fields[0]])
+        if fields[0] in found:
+            for place, value in zip(places, found[fields[0]]):
+                fields[place] = str(value)
             text[index] = "\t".join(fields) + "\n"
     TABLE.write_text("".join(text))
 
@@ -292,17 +311,18 @@ def main():
     # LOCATE
     numbers = {}
     for row in rows:
-        number, problem = locate(source, row)
+        number, problem, note = locate(source, row)
         if problem:
             problems.append(f"{row['id']}: {problem}")
             continue
         numbers[row["id"]] = number
         moved = f", recorded at {row['line']}" if number != int(row["line"]) else ""
+        moved += f", {note}" if note else ""
         if args.locate or moved:
             print(f"{row['id']:4} {row['file']}:{number}{moved}")
     if args.locate:
         if args.write_lines and not problems:
-            write_lines(rows, numbers)
+            write_lines(source, rows, numbers)
             print(f"line numbers written to {TABLE.relative_to(ROOT)}")
         for problem in problems:
             print(f"FAIL {problem}")
