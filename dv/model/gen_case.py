@@ -25,13 +25,19 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         4 flagged, 5 any but an escape), WERR 1 when its first
                                         record write is answered with an error (decimal)
   rate SEQ MIN                          least accumulation rate of its passes after the first
-  upset SEQ PASS MUL FROM MODE N BUCKET CLIENT BIT0 BIT1
+  event NAME                            a scheduler event that the case must reach (entry_wait,
+                                        store_full, pair_mismatch, bucket_mismatch, parity_error)
+  upset SEQ PASS TARGET FROM MODE N BUCKET CLIENT BIT0 BIT1
                                         one upset in pass PASS of job SEQ, retries counted as
-                                        passes; MUL 1 for a multiplier result, 0 for a bucket entry,
-                                        2 for a fetch RAM word (BUCKET 0 the scalar landing RAM, 1
-                                        the first point beat RAM, 2 and 3 the on-curve hold
+                                        passes; TARGET 1 for a multiplier result, 0 for a bucket
+                                        entry, 2 for a fetch RAM word (BUCKET 0 the scalar landing
+                                        RAM, 1 the first point beat RAM, 2 and 3 the on-curve hold
                                         buffer's element and operand RAMs, N the N-th write of
-                                        that RAM in the pass, MODE 0 only);
+                                        that RAM in the pass, MODE 0 only), 3 for a scheduler
+                                        parking slot and 4 for the collision store word of its
+                                        parked point (the first bucket busy with a parked point,
+                                        N cycles after FROM or later), 5 for y of the N-th point
+                                        that the scheduler takes in the pass;
                                         FROM 0 counts from the pass's first read, 1 from accum_done,
                                         2 from the upset listed before it, whose bucket it takes
                                         and which it must meet before accum_done (MODE 1 only);
@@ -77,7 +83,7 @@ STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTE
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
 ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2}
-UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2}
+UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2, "park": 3, "store": 4, "point": 5}
 LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2, "operand": 3}
 EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
 
@@ -305,6 +311,8 @@ class CaseWriter:
         eng, case = self.eng, self.case
         self.emit("cfg", eng.fe, eng.cb, eng.pb, eng.c, eng.nw, eng.nb, eng.batch_max)
         self.emit("watchdog", case.get("watchdog_cycles", 2_000_000))
+        for name in case.get("sched_events", []):
+            self.emit("event", name)
         mem = case.get("memory", {})
         self.emit("mem", mem.get("latency", 200), mem.get("backpressure", 25), int(mem.get("reorder", True)),
                   case.get("seed", 1))
