@@ -30,7 +30,7 @@ def build_key(case):
     if case.get("kind") == "unit":
         return ("unit", case["top"], tuple(case["filelists"]), tuple(case.get("defines", [])))
     build = case["build"]
-    return ("top", build["curve"], build["window_bits"], build["batch_max"])
+    return ("top", build["curve"], build["window_bits"], build["batch_max"], build.get("store_depth"))
 
 
 def prepare(path, case, work, log):

@@ -66,17 +66,23 @@ Subgroup membership of the points is not checked. It is the host's job.
 The test command is:
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator and slang on the full-size build and on the
 96-bit layout build and checks the generated curve table. `make test` runs
 the model's self-tests, every case of the `ci` suite in `dv/tests/cases` and
-a 20-trial slice of the upset campaign, and `make elab` runs the synthesis
-lint. `make formal` runs the bounded proof of the scheduler with its
-simulation twins, and `make mutants` runs 30 planted faults, each against
-the case that kills it. `.ci/run` installs the Python packages and runs the
-test command.
+a 20-trial slice of the upset campaign. `make elab` runs the synthesis lint
+and fails on any warning. `make coverage` runs every `ci` case again under
+Verilator and fails under 90 percent of the lines or of the branches of
+`rtl/`, on a cover point that is never reached, and on a case that fails to
+build or run or leaves no readable coverage data. Each exclusion is in
+`dv/coverage_waivers.txt` with its reason and the text of the lines it
+excludes, and a cover point is never excluded. `make formal` runs the
+bounded and progress proofs of the scheduler, the unbounded proof of the
+SEC-DED decoder and their simulation twins, and `make mutants` runs 30
+planted faults, each against the case that kills it. `.ci/run` installs the
+Python packages and runs the test command. CI_TIME_SENTENCE
 Cases listed in `dv/tests/known_issues.txt` still run and are reported, but
 do not fail the suite.
 
@@ -86,8 +92,8 @@ Other targets run outside the per-landing check:
 | --- | --- |
 | `make sweep` | parameter sweep cases (field widths, windows, batches) |
 | `make upsets` | the full campaign of 1,000 single-bit upsets, sharded on every core |
-| `make coverage` | line, branch and cover-point coverage of the ci cases under Verilator |
 | `make synth`, `make synth-f96` | synthesis and timing of the full-size and the layout build |
+| `make pnr` | layout of the 96-bit build, equivalence of its netlists and the gate-level runs |
 
 The tools behind these targets, their versions and their scripts are listed
 in `tools/README.rst`.
