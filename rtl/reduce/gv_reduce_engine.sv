@@ -208,7 +208,10 @@ module gv_reduce_engine
 
   // ISSUE ARBITER
   logic r_valid_q, o_valid_q, o_fire, r_advance, issue_fire;
-  logic [THREAD_BITS-1:0] last_q, winner;
+  logic [CONTEXTS-1:0] above_last_q;  // contexts after the last winner
+  logic [CONTEXTS-1:0] above_winner;
+  logic [CONTEXTS-1:0] masked_req, winner_onehot;
+  logic [THREAD_BITS-1:0] winner;
   logic winner_found;
   issue_op_t r_op_q;
   logic [THREAD_BITS-1:0] r_thread_q;
@@ -216,25 +219,35 @@ module gv_reduce_engine
   assign r_advance  = !o_valid_q || o_fire;
   assign issue_fire = winner_found && (!r_valid_q || r_advance) && !flush_i;
 
-  // Round robin: first request above the last winner, else the lowest.
+  // Round robin: first request above the last winner, else the lowest. The
+  // grant is one-hot from a registered mask, so that no decoder of a binary
+  // winner sits in front of the op mux.
+  function automatic logic [CONTEXTS-1:0] lowest_set(input logic [CONTEXTS-1:0] value);
+    logic [CONTEXTS-1:0] lowest;
+    logic below;
+    below = 1'b0;
+    for (int t = 0; t < CONTEXTS; t++) begin
+      lowest[t] = value[t] && !below;
+      below = below || value[t];
+    end
+    return lowest;
+  endfunction
+
+  assign masked_req = issue_req & above_last_q;
+  assign winner_found = |issue_req;
+  assign winner_onehot = (|masked_req) ? lowest_set(masked_req) : lowest_set(issue_req);
+
   always_comb begin
     winner = '0;
-    winner_found = 1'b0;
-    for (int t = CONTEXTS - 1; t >= 0; t--) begin
-      if (issue_req[t]) begin
-        winner = THREAD_BITS'(t);
-        winner_found = 1'b1;
-      end
-    end
-    for (int t = CONTEXTS - 1; t >= 0; t--) begin
-      if (issue_req[t] && (THREAD_BITS'(t) > last_q)) winner = THREAD_BITS'(t);
+    above_winner = '0;
+    for (int t = 0; t < CONTEXTS; t++) begin
+      if (winner_onehot[t]) winner = winner | THREAD_BITS'(t);
+      if (t > 0) above_winner[t] = above_winner[t-1] || winner_onehot[t-1];
     end
   end
 
   always_comb begin
-    for (int t = 0; t < CONTEXTS; t++) begin
-      issue_grant[t] = issue_fire && (winner == THREAD_BITS'(t));
-    end
+    for (int t = 0; t < CONTEXTS; t++) issue_grant[t] = issue_fire && winner_onehot[t];
   end
 
   issue_op_t winner_op;
@@ -242,7 +255,7 @@ module gv_reduce_engine
   always_comb begin
     winner_op = '0;
     for (int t = 0; t < CONTEXTS; t++) begin
-      winner_op = winner_op | (issue_op[t] & {$bits(issue_op_t) {winner == THREAD_BITS'(t)}});
+      winner_op = winner_op | (issue_op[t] & {$bits(issue_op_t) {winner_onehot[t]}});
     end
   end
 
@@ -332,13 +345,13 @@ module gv_reduce_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
-      last_q <= '0;
+      above_last_q <= ~CONTEXTS'(1);
     end else if (flush_i) begin
       r_valid_q <= 1'b0;
     end else begin
       if (issue_fire) begin
         r_valid_q <= 1'b1;
-        last_q <= winner;
+        above_last_q <= above_winner;
       end else if (r_advance) begin
         r_valid_q <= 1'b0;
       end
@@ -659,6 +672,8 @@ module gv_reduce_engine
   `GV_ASSERT(
       engine_operands_reduced,
       mul_req_valid_o |-> (mul_req_a_o < P_MOD && mul_req_b_o < P_MOD && mul_req_c_o < P_MOD && mul_req_d_o < P_MOD))
+  `GV_ASSERT(engine_grant_onehot, $onehot0(issue_grant))
+  `GV_ASSERT(engine_grant_requested, (issue_grant & ~issue_req) == '0)
   `GV_ASSERT(engine_single_inversion, (o_is_sinv && sinv_req_ready_i) |-> !inv_out_q)
   `GV_ASSERT(engine_no_zero_inversion, sinv_req_valid_o |-> (sinv_req_value_o != '0))
 

@@ -79,6 +79,7 @@ module gv_reduce_thread
 
   localparam point_ref_t OWN_G0 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b0};
   localparam point_ref_t OWN_G1 = '{thread: THREAD_BITS'(THREAD_ID), group: 1'b1};
+  localparam uop_t UOP_RESET = reduce_uop('0);
   localparam point_ref_t TOTAL = '{thread: THREAD_BITS'(SUM_ID), group: 1'b0};
   localparam point_ref_t CHECKPOINT = '{thread: THREAD_BITS'(SUM_ID), group: 1'b1};
   localparam point_ref_t SEG0_G1 = '{thread: '0, group: 1'b1};
@@ -125,6 +126,9 @@ module gv_reduce_thread
   logic [LEVEL_BITS-1:0] level_q, level_d;
   logic running_q, running_d;
   upc_t pc_q, pc_d;
+  upc_t pc_step, pc_target;
+  logic pc_load;
+  uop_t uop_q, uop_d, uop_step;
   logic z0_q, z1_q;
   logic [INFLIGHT_BITS-1:0] inflight_q;
   logic [INFLIGHT_BITS-1:0] flag_inflight_q;  // results that set a zero flag
@@ -136,7 +140,7 @@ module gv_reduce_thread
   action_e ctl_action;
   logic op_end;
   point_status_e op_status;
-  assign uop = reduce_uop(pc_q);
+  assign uop = uop_q;
 
   // OPERAND RESOLUTION
   function automatic logic operand_is_reg(input operand_e code);
@@ -313,7 +317,8 @@ module gv_reduce_thread
     gap_d = gap_q;
     level_d = level_q;
     running_d = running_q;
-    pc_d = pc_q;
+    pc_load = 1'b0;
+    pc_target = pc_step;
     result_inf_d = result_inf_q;
     conv_fail_d = conv_fail_q;
     conv_redo_d = conv_redo_q;
@@ -325,11 +330,13 @@ module gv_reduce_thread
     finish_o = 1'b0;
 
     // micro-op stream
-    if (issue_grant_i) pc_d = pc_q + 1'b1;
     if (ctl_go) begin
       case (ctl_action)
-        ACT_NEXT: pc_d = pc_q + 1'b1;
-        ACT_JUMP: pc_d = uop.target;
+        ACT_NEXT: pc_load = 1'b1;
+        ACT_JUMP: begin
+          pc_load   = 1'b1;
+          pc_target = uop.target;
+        end
         default:  running_d = 1'b0;
       endcase
     end
@@ -373,7 +380,8 @@ module gv_reduce_thread
         endcase
         if (state_d == SQ_RUN) begin
           running_d = 1'b1;
-          pc_d = point_entry(run_op_d);
+          pc_load   = 1'b1;
+          pc_target = point_entry(run_op_d);
         end
       end
 
@@ -618,6 +626,26 @@ module gv_reduce_thread
     end
   end
 
+  // MICRO-OP DECODE
+  // The micro-op is decoded a cycle ahead and held in uop_q, so that the
+  // issue arbiter starts from a register. The step after a grant is decoded
+  // in parallel with the arbiter, and only the grant picks it.
+  assign pc_step  = pc_q + 1'b1;
+  assign uop_step = reduce_uop(pc_step);
+
+  always_comb begin
+    if (pc_load) begin
+      pc_d  = pc_target;
+      uop_d = reduce_uop(pc_target);
+    end else if (issue_grant_i) begin
+      pc_d  = pc_step;
+      uop_d = uop_step;
+    end else begin
+      pc_d  = pc_q;
+      uop_d = uop_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SQ_IDLE;
@@ -631,6 +659,7 @@ module gv_reduce_thread
       level_q <= '0;
       running_q <= 1'b0;
       pc_q <= '0;
+      uop_q <= UOP_RESET;
       result_inf_q <= 1'b0;
       conv_fail_q <= 1'b0;
       conv_redo_q <= 1'b0;
@@ -647,6 +676,7 @@ module gv_reduce_thread
       level_q <= level_d;
       running_q <= running_d;
       pc_q <= pc_d;
+      uop_q <= uop_d;
       result_inf_q <= result_inf_d;
       conv_fail_q <= conv_fail_d;
       conv_redo_q <= conv_redo_d;
@@ -663,6 +693,8 @@ module gv_reduce_thread
   assign perm_o = perm_q;
 
   `GV_ASSERT(thread_grant_requested, issue_grant_i |-> issue_req_o)
+  `GV_ASSERT(thread_uop_decoded, uop_q == reduce_uop(pc_q))
+  `GV_ASSERT(thread_grant_not_load, !(issue_grant_i && pc_load))
   `GV_ASSERT(thread_inflight_bound, inflight_q != '1)
   `GV_ASSERT(thread_dst_reachable, !running_q || group_reachable(
              THREAD_ID, SEGMENTS, int'({dst_q.thread, dst_q.group})))
