@@ -85,6 +85,12 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count [dict get $options threads]
 
 # DESIGN
+# The RAM wrapper keeps an array of up to 4096 bits in registers and gives it
+# a row for every address code, which can almost double the declared rows
+# (34 rows of 96 bits are declared as 64). The limit is twice the wrapper's,
+# so that such an array is built and every larger one still goes to macros.
+set_memory_limit 8192
+
 set read_args [list -top $top -include [file normalize rtl/include]]
 foreach define $defines {
   lappend read_args -define $define
