@@ -118,9 +118,12 @@ read_sdc [dict get $options sdc]
 # Build for 0.9 of the period. At the full period the tool spends all the time
 # its layout estimate leaves on area, and the mapped netlist then missed by
 # up to 100 ps in the plain timing of report_checks. Buffer trees, also those
-# of a signal that feeds eight or more register or macro data pins, are built
+# of a signal that feeds four or more register or macro data pins, are built
 # here instead of being left to placement, so that this timing counts them.
-set_layout_estimate -figures {aim 0.9 hand_over 0 pin_trees 8}
+# At eight, one check bit of the adder's slot metadata drove the write data
+# pins of six register-file macros from a single full-adder cell, and that
+# net alone missed the clock by 1,099 ps.
+set_layout_estimate -figures {aim 0.9 hand_over 0 pin_trees 4}
 
 # The stages and the reference are what the equivalence check reads. The
 # stages do not change the netlist.
