@@ -128,29 +128,47 @@ run was stopped after trial 311.
 
 ## Known issues
 
-- The reduction of a full 4,096-bucket window takes about 124,000 cycles at
-  the top level, over the architecture's budget of about 110,000. A version
-  that splits the segments further reached 114,518 cycles in the unit's own
-  harness but is not in the design.
-- `make coverage` fails, so it is not part of CI. Lines and branches are
-  over 90 percent with three written exclusions, but one cover point of the
-  adder (its slot contexts full while an inverse waits) is never reached,
-  and the register testbench stops with a null pointer error when Verilator
-  builds it (at a force inside a forked process), so its four cases run only
-  in the team's simulator and the host's lines are covered by the top-level
-  cases alone.
-- The full upset campaign has not been run to 1,000 trials (see above).
-- After a window fails its acceptance test, the reduction still converts the
-  rejected total before the window is retried. The work is wasted, and an
-  upset that made ZZ*ZZZ exactly zero would send a zero to the single
-  inversion, which flags it rather than hangs.
-- The bounded proof of the scheduler reaches depth 20 (24 in a narrowed
-  environment). The unbounded proof did not finish in 20 minutes.
+Each item below was found by a run or by reading the design, and is not
+fixed in this version.
+
+- The reduction of a full 4,096-bucket window takes REDUCE_CYCLES cycles
+  (`make test`, rate_uniform_bls), over the architecture's budget of about
+  110,000. Two versions were tried: 32 segments alone reached 125,426
+  cycles, and 32 segments joined in a tree with one product fewer per
+  addition reached the figure above. About 109,700 of those cycles carry a
+  product, so the multiplier's slots alone come close to the budget.
+- A flipped bit in one of the adder's slot handles or multiplier tags, or
+  two flipped bits in one slot metadata word, fails the window but can send
+  the result to the wrong bucket, entry or context, so the pass can wait
+  forever. The engine has no pass time-out. Found by reasoning, not by a
+  case.
+- An operation whose scheduler parity check fails is still sent to the
+  adder, and a wrong batch or slot number there could keep its batch from
+  retiring, which would hang the pass. The scheduler's denominator records
+  (batch, slot, count) carry no parity. Both were found by reasoning, and no
+  case flips these words.
+- The point coordinates held outside the collision store, the adder's
+  operands and the on-curve product RAMs carry no parity. An upset there
+  gives a point that is almost always off the curve, which the acceptance
+  test or the on-curve recheck catches. This follows from reasoning and is
+  not covered by the upset campaign.
+- After a landing parity error on an element that is itself off the curve,
+  while a later element is also bad, the job is refused with the later
+  element's index. `doc/interface.rst` states this.
+- The cases named store_fill_* load the collision store heavily under
+  backpressure, stops and aborts, but peak below a full store. Only
+  store_full_small (a 24-entry store) fills it.
+- The scheduler's proofs are bounded: conservation and conflict freedom to
+  depth 20 (24 in a narrowed environment) and the progress properties to
+  depth 20 in a fair environment. The 48-cycle bound on a full store
+  without a freed entry is longer than that depth, so only its simulation
+  twins check it.
 - Planted fault M15 (one idle cycle after each read request in the fetch
   sequencer) is waived: it costs throughput only, and no case checks that
   read requests can issue in back-to-back cycles.
+- A scrub write-back race is only hit by chance in the scrubbing cases, and
+  the testbench cannot see whether a scrub write-back was dropped.
 - `make synth-gv_padd` and `make synth-gv_reduce` on a unit alone fail on
   paths from an input port, with the ports' 500 ps input delay. In the full
-  design (`make synth`) these paths are register to register and meet.
-- A scrub write-back race is only hit by chance in the scrubbing cases; the
-  testbench cannot see whether a scrub write-back was dropped.
+  design these paths are register to register.
+KNOWN_EXTRA
