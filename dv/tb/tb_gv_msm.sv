@@ -480,6 +480,7 @@ module tb_gv_msm;
     return 1'b1;
   endfunction
 
+`ifndef GV_NETLIST
   always @(posedge clk) begin
     if (!rst_n || u_harness.dut.accum_done) inversions_seen = 0;
     else if (u_harness.dut.u_reduce.sinv_rsp_valid_i) inversions_seen++;
@@ -491,6 +492,7 @@ module tb_gv_msm;
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_harness.dut.u_reduce.sinv_req_valid_o |-> !u_harness.dut.u_reduce.fail_q)
   else mismatch("a single inversion started on a rejected window total");
+`endif
 
   function automatic bit upset_live(input int i);
     if (upsets[i].follows && (i == 0 || !upsets[i-1].done)) return 1'b0;
