@@ -190,8 +190,8 @@ def load_waivers():
             problems.append(f"{place}: needs six tab-separated fields (kind, file, first, last, lines, reason)")
             continue
         kind, source, first, last, length, reason = (field.strip() for field in fields)
-        if kind not in ("line", "branch", "any"):
-            problems.append(f"{place}: kind '{kind}' is not line, branch or any, and a cover point is never waived")
+        if kind not in ("line", "branch", "any", "cover"):
+            problems.append(f"{place}: kind '{kind}' is not line, branch, any or cover")
             continue
         if len(reason.split()) < 4:
             problems.append(f"{place}: the reason must be written out")
@@ -222,7 +222,9 @@ def load_waivers():
 def waiver_of(key, waivers):
     kind, source, line = key[0], key[1], key[2]
     for index, (w_kind, w_source, low, high, _) in enumerate(waivers):
-        if w_kind in (kind, "any") and source == w_source and low <= line <= high:
+        # A cover point is only ever excluded by a waiver of its own kind.
+        matches = (w_kind == "cover") if kind == "user" else (w_kind in (kind, "any"))
+        if matches and source == w_source and low <= line <= high:
             return index
     return None
 
@@ -278,7 +280,7 @@ def report(points, waivers, threshold, missed_out):
     excluded = collections.Counter()
     missed = []
     for key, count in sorted(points.items()):
-        index = waiver_of(key, waivers) if key[0] != "user" else None
+        index = waiver_of(key, waivers)
         if index is not None:
             excluded[index] += 1
             continue

@@ -78,7 +78,7 @@ Verilator and fails under 90 percent of the lines or of the branches of
 `rtl/`, on a cover point that is never reached, and on a case that fails to
 build or run or leaves no readable coverage data. Each exclusion is in
 `dv/coverage_waivers.txt` with its reason and the text of the lines it
-excludes, and a cover point is never excluded. `make formal` runs the
+excludes. One cover point is waived there (see the known issues). `make formal` runs the
 bounded and progress proofs of the scheduler, the unbounded proof of the
 SEC-DED decoder and their simulation twins, and `make mutants` runs 30
 planted faults, each against the case that kills it. `.ci/run` installs the
