@@ -86,9 +86,11 @@ Python packages and runs the test command. On this machine's eight cores,
 with other runs loading them, a clean clone ran lint, test, elab and
 coverage in 58 minutes (212 minutes of processor time). In that run the
 coverage target failed on scrub_race_writeback, which is now listed as a
-known issue, so formal and mutants were not reached; each passed when run on
-its own on an earlier tree of this version. The half-hour aim has not been
-measured on an idle machine.
+known issue, so formal and mutants were not reached there. Run afterwards on
+a clean clone of the final tree, with the machine otherwise idle, `make
+formal mutants` passed in 14 minutes (43 minutes of processor time). The
+half-hour aim has not been measured for the whole command on an idle
+machine.
 Cases listed in `dv/tests/known_issues.txt` still run and are reported, but
 do not fail the suite.
 
@@ -125,7 +127,7 @@ channel).
 | upsets, 20-trial slice of the campaign | 20 correct sums (16 corrected, 4 retried), no escape | 99 percent correct | `make test` |
 | upsets, full campaign | 1,000 correct sums (597 corrected, 403 retried), no flagged fault, no escape, on the RTL of commit 7a111e8 (see below) | 99 percent correct | `make upsets` |
 | line and branch coverage of `rtl/` | 97.0 percent of lines, 97.8 percent of branches, 4 of 4 cover points with padd_out_stall waived | 90 percent, every cover point | `make coverage` |
-| planted faults | 29 of 30 killed, 1 waived (M15), on an earlier tree of this version; the 22 faults whose lines moved since were rerun and killed, and the table finds every fault by its text | at most 2 waived | `make mutants` |
+| planted faults | 29 of 30 killed, 1 waived (M15), every fault found by its line text | at most 2 waived | `make mutants` |
 | scheduler proofs at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), progress properties to depth 20 in a fair environment, every cover reached | | `make formal` |
 | SEC-DED decoder proof | proved unbounded, by k-induction at depth 4 | | `make formal` |
 | 96-bit layout build synthesis, ASAP7 slow corner, 2,500 ps | 366,123 cells, 104,927 um^2, worst slack +65 ps | no negative slack | `make synth-f96` |
