@@ -58,6 +58,20 @@ while [ "$running" -gt 0 ]; do
 done
 
 # SIMULATION TWINS
+# run_twin NAME LOG SIM_ARGS... runs one twin in the simulator and counts a failure.
+run_twin() {
+  local name="$1" log="$2"
+  shift 2
+  tools/sim.sh "$@" >"$log" 2>&1
+  local rc=$?
+  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    echo "twins $name: PASS"
+  else
+    echo "twins $name: FAIL (rc $rc), see $log"
+    failures=$((failures + 1))
+  fi
+}
+
 # Seeds 3 and 4 send most points to one bucket, so the store fills up, and
 # seeds 2 and 4 run the fair environment of the progress bounds.
 cd "$root"
@@ -67,30 +81,14 @@ for seed in "${seeds[@]+"${seeds[@]}"}"; do
   [ "$seed" -gt 2 ] && same=90
   fair=()
   [ $((seed % 2)) -eq 0 ] && fair=(--define GV_FORMAL_FAIR)
-  log="$build/sim_$seed.log"
-  tools/sim.sh --build "$build/sim_$seed" --top tb_gv_sched_formal --seed "$seed" \
-    -f dv/formal/gv_sched_formal.f --rand-init gv_sched --plusarg +points=600 \
-    --plusarg "+same_bucket=$same" "${fair[@]}" >"$log" 2>&1
-  rc=$?
-  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
-    echo "twins seed $seed: PASS"
-  else
-    echo "twins seed $seed: FAIL (rc $rc), see $log"
-    failures=$((failures + 1))
-  fi
+  run_twin "seed $seed" "$build/sim_$seed.log" --build "$build/sim_$seed" --top tb_gv_sched_formal \
+    --seed "$seed" -f dv/formal/gv_sched_formal.f --rand-init gv_sched --plusarg +points=600 \
+    --plusarg "+same_bucket=$same" "${fair[@]+"${fair[@]}"}"
 done
 
 if [ "$twins" -eq 1 ]; then
-  log="$build/sim_secded.log"
-  tools/sim.sh --build "$build/sim_secded" --top tb_gv_secded_formal --seed 1 \
-    -f dv/formal/gv_secded_formal.f >"$log" 2>&1
-  rc=$?
-  if [ "$rc" -eq 0 ] && grep -q "TEST PASSED" "$log"; then
-    echo "twins secded: PASS"
-  else
-    echo "twins secded: FAIL (rc $rc), see $log"
-    failures=$((failures + 1))
-  fi
+  run_twin secded "$build/sim_secded.log" --build "$build/sim_secded" --top tb_gv_secded_formal \
+    --seed 1 -f dv/formal/gv_secded_formal.f
 fi
 
 [ "$failures" -eq 0 ] || { echo "$failures check(s) failed"; exit 1; }
