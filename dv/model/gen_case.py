@@ -51,13 +51,21 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   act KIND SEQ PASS EVENT DELAY HOLD VALUE
                                         host action of the phase: KIND 0 abort, 1 reset, 2 clear
                                         CTRL.ENABLE for HOLD cycles, 3 write SCRUB_CTRL with HOLD
-                                        and SCRUB_INTERVAL with VALUE (hex); DELAY cycles after
+                                        and SCRUB_INTERVAL with VALUE (hex), 4 write PASS_TIMEOUT
+                                        with VALUE; DELAY cycles after
                                         EVENT 0 the first tail write, 1 the descriptor read of SEQ,
                                         2 the first read of pass PASS, 3 its accum_done, 4 the
                                         last abort
   scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before the phase's
                                         first job is posted
   count NAME MIN MAX                    counter change over the phase, MAX -1 for none (decimal)
+  timeout VALUE                         PASS_TIMEOUT written before the phase's first job is posted
+                                        (decimal)
+  stall SEQ ADDR NTH CYCLES             read NTH (from 1) of the burst at ADDR, in job SEQ, returns
+                                        its data CYCLES later than the latency (NTH and CYCLES
+                                        decimal)
+  retries SEQ N                         window retries that the record of job SEQ must give, whatever
+                                        its status (decimal)
   run                                   post the phase's jobs and check them as they complete
   end                                   final checks
 """
@@ -84,7 +92,7 @@ PLAIN_CHECK_LIMIT = 64
 RESP_CODES = {"SLVERR": 2, "DECERR": 3}
 STATUS_CODES = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTED": 4, "PERM_FAULT": 5}
 OUTCOMES = {"exact": 0, "corrected": 1, "retried": 2, "ok": 3, "flagged": 4, "any": 5}
-ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3}
+ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3, "timeout": 4}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2, "inversion": 3}
 UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2, "park": 3, "store": 4, "point": 5}
 LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2, "operand": 3}
@@ -336,10 +344,14 @@ class CaseWriter:
         self.emit("phase", log2, f"{DRING_BASE:x}", f"{CRING_BASE:x}", reset_after, abort_after)
         if "scrub" in phase:
             self.emit("scrub", f"{int(phase['scrub']['enable']):x}", f"{phase['scrub']['interval']:x}")
+        if "pass_timeout" in phase:
+            self.emit("timeout", phase["pass_timeout"])
         for act in actions:
             hold, value = act.get("hold", 0), 0
             if act["do"] == "scrub":
                 hold, value = int(act["enable"]), act["interval"]
+            elif act["do"] == "timeout":
+                value = act["value"]
             self.emit("act", ACTIONS[act["do"]], first_seq + act.get("job", 0), act.get("pass", 0),
                       EVENTS[act.get("event", "start")], act.get("delay", 0), hold, f"{value:x}")
         for name, (low, high) in phase.get("counters", {}).items():
@@ -379,6 +391,18 @@ class CaseWriter:
                 bucket = upset.get("inversion", 1)
             self.emit("upset", seq, upset["pass"], target, origin, mode, count, bucket,
                       upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
+
+    def write_stalls(self, seq, job, point_base, scalar_base):
+        """A stall holds the burst that carries one element in one pass. The memory counts the reads
+        of that burst over the job, so PASS is the number of earlier reads of the burst, which is
+        the pass index as long as every earlier pass read it."""
+        for stall in job.get("stalls", []):
+            element = stall["element"]
+            if stall["region"] == "scalar":
+                addr = scalar_base + mm.ARRAY_ALIGN * (element // 16)
+            else:
+                addr = point_base + mm.ARRAY_ALIGN * (element * self.eng.pb * 32 // mm.ARRAY_ALIGN)
+            self.emit("stall", seq, f"{addr:x}", stall.get("pass", 0) + 1, stall["cycles"])
 
     def write_job(self, job, slot, check, aborted):
         eng, rng = self.eng, self.rng
@@ -467,7 +491,7 @@ class CaseWriter:
                     plain = eng.msm_plain([k for k, pt in zip(ranged, points) if pt is not None],
                                           [pt for pt in points if pt is not None])
                     assert plain == result, "bucket method and plain MSM disagree"
-                record = eng.encode_record(mm.ST_OK, tag=tag, result=result)
+                record = eng.encode_record(mm.ST_OK, tag=tag, retries=job.get("retries", 0), result=result)
         status = record[0] & 0xF
         expect = job.get("expect_status")
         if expect is not None:
@@ -482,6 +506,9 @@ class CaseWriter:
         if "rate_target" in job:
             self.emit("rate", seq, job["rate_target"])
         self.write_upsets(seq, job, passes)
+        self.write_stalls(seq, job, point_base, scalar_base)
+        if "retries" in job:
+            self.emit("retries", seq, job["retries"])
         self.emit("record", seq, f"{mask0:x}", *[f"{beat:064x}" for beat in beats_of(record)])
         for window, table, adds in passes:
             occupied = [(b, pt) for b, pt in enumerate(table) if pt is not None]

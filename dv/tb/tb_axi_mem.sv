@@ -43,6 +43,7 @@ module tb_axi_mem
 
   localparam int B_LATENCY = 8;
   localparam int MAX_ERRORS = 64;  // error ranges, unmapped memory included
+  localparam int MAX_STALLS = 16;
 
   typedef struct {
     logic [AXI_ID_BITS-1:0]   id;
@@ -68,6 +69,14 @@ module tb_axi_mem
   logic [1:0] error_resp[MAX_ERRORS];
   int error_count = 0;
   int protocol_errors = 0;
+
+  // READ STALLS
+  longint unsigned stall_addr[MAX_STALLS];
+  int unsigned stall_nth[MAX_STALLS];  // which read of the address is held, from 1
+  int unsigned stall_cycles[MAX_STALLS];
+  int unsigned stall_reads[MAX_STALLS];
+  int stall_count = 0;
+  int unsigned stalls_applied = 0;
 
   // TRAFFIC STATE
   burst_t reads[$];
@@ -117,6 +126,35 @@ module tb_axi_mem
     for (int i = 0; i < error_count; i++) begin
       if (error_lo[i] < hi && lo < error_hi[i]) error_hi[i] = error_lo[i];
     end
+  endfunction
+
+  // The NTH read burst that starts at ADDR returns its data CYCLES later than the latency, and
+  // later bursts of its ID wait behind it.
+  function automatic void add_stall(input longint unsigned addr, input int unsigned nth,
+                                    input int unsigned cycles);
+    if (stall_count >= MAX_STALLS) begin
+      $fatal(1, "memory: more than %0d read stalls", MAX_STALLS);
+    end
+    stall_addr[stall_count]   = addr;
+    stall_nth[stall_count]    = nth;
+    stall_cycles[stall_count] = cycles;
+    stall_reads[stall_count]  = 0;
+    stall_count++;
+  endfunction
+
+  function automatic longint unsigned stall_of(input logic [AXI_ADDR_BITS-1:0] addr);
+    longint unsigned extra = 0;
+    for (int i = 0; i < stall_count; i++) begin
+      if (addr != stall_addr[i]) continue;
+      stall_reads[i]++;
+      if (stall_reads[i] == stall_nth[i]) begin
+        extra += stall_cycles[i];
+        stalls_applied++;
+        $display("NOTE memory holds read %0d at %h for %0d more cycles, memory cycle %0d",
+                 stall_reads[i], addr, stall_cycles[i], cycle);
+      end
+    end
+    return extra;
   endfunction
 
   function automatic void restart_peak();
@@ -199,7 +237,7 @@ module tb_axi_mem
         burst.addr = araddr_i;
         burst.len  = arlen_i;
         burst.beat = 0;
-        burst.due  = cycle + latency;
+        burst.due  = cycle + latency + stall_of(araddr_i);
         reads.push_back(burst);
         if (reads.size() > outstanding_peak) outstanding_peak = reads.size();
         if (reads.size() > window_peak) window_peak = reads.size();

@@ -139,6 +139,7 @@ module tb_gv_msm;
   int unsigned CTRL_ENABLE, CTRL_ABORT, STATUS_BUSY, STATUS_PFAULT, STATUS_WERR, STATUS_HALTED;
   int unsigned IRQ_DONE, IRQ_ERROR, IRQ_PFAULT, IRQ_WERR;
   int unsigned REC_RETRIES;
+  int unsigned REG_PASS_TIMEOUT;
 
   function automatic int unsigned header(input string name);
     int unsigned value = gv_tb_reg(name);
@@ -305,6 +306,8 @@ module tb_gv_msm;
   int job_pass = -1;  // passes of the running job so far, retries included, minus one
   bit arrays_read[int];
   bit job_upset[int];  // an upset was applied during the job
+  bit job_stalled[int];  // the memory holds back one of its reads
+  int job_retries[int];  // retry count of its record, checked whatever the status
   longint unsigned dring_base, cring_base;
   int ring_mask = 0;
   int desc_reads = 0;
@@ -314,6 +317,8 @@ module tb_gv_msm;
   bit pass_read_seen = 1'b0;
   bit in_reduce = 1'b0;
   bit pass_upset = 1'b0;
+  bit pass_stalled = 1'b0;  // the memory held back a read of this pass
+  int pass_array_reads = 0;
   longint unsigned pass_first_read = 0;
   longint unsigned accum_cycle = 0;
   longint unsigned pass_mul_cycles = 0;
@@ -369,6 +374,7 @@ module tb_gv_msm;
   localparam int ACT_RESET = 1;
   localparam int ACT_DISABLE = 2;
   localparam int ACT_SCRUB = 3;
+  localparam int ACT_TIMEOUT = 4;
   localparam int EV_START = 0;
   localparam int EV_DESC = 1;
   localparam int EV_READ = 2;
@@ -760,23 +766,48 @@ module tb_gv_msm;
 `endif
 
   // PASS MONITOR
+  function automatic void pass_begin();
+    pass_read_seen = 1'b1;
+    pass_first_read = cycle;
+    in_reduce = 1'b0;
+    pass_upset = 1'b0;
+    pass_stalled = 1'b0;
+    pass_array_reads = 0;
+    pass_mul_cycles = 0;
+    job_pass++;
+    u_harness.u_mem.restart_peak();
+    foreach (upsets[i]) begin
+      if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
+        upsets[i].count = (upsets[i].mul || upsets[i].landing) ? 0 : -1;
+    end
+    reduce_close("read");
+    host_event(EV_READ, current_seq, job_pass);
+  endfunction
+
+  // Sampled at the falling edge, after the memory has taken the burst that it holds.
+  int unsigned stalls_seen = 0;
+
+  always @(negedge clk) begin
+    if (u_harness.u_mem.stalls_applied != stalls_seen) begin
+      stalls_seen  = u_harness.u_mem.stalls_applied;
+      pass_stalled = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_harness.m_arvalid && !pass_read_seen &&
-          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT)) begin
-        pass_read_seen = 1'b1;
-        pass_first_read = cycle;
-        in_reduce = 1'b0;
-        pass_upset = 1'b0;
-        pass_mul_cycles = 0;
-        job_pass++;
-        u_harness.u_mem.restart_peak();
-        foreach (upsets[i]) begin
-          if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
-            upsets[i].count = (upsets[i].mul || upsets[i].landing) ? 0 : -1;
-        end
-        reduce_close("read");
-        host_event(EV_READ, current_seq, job_pass);
+          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT))
+        pass_begin();
+
+      // A pass ended by the time-out may see no accum_done, so in a job with a held read a new
+      // pass is also taken from a scalar burst at the job's scalar base after other array reads.
+      if (u_harness.m_arvalid && u_harness.m_arready && pass_read_seen && pass_array_reads > 0 &&
+          u_harness.m_arid == ID_SCALAR && current_seq >= 0 && job_stalled.exists(current_seq) &&
+          u_harness.m_araddr == job_d0[current_seq][127:64]) begin
+        $display("NOTE job %0d: pass %0d starts without an accum_done of the one before",
+                 current_seq, job_pass + 1);
+        pass_begin();
       end
 `ifndef GV_NETLIST
       if (pass_read_seen && !in_reduce && |u_harness.dut.u_fmul.res_valid_o) pass_mul_cycles++;
@@ -803,6 +834,7 @@ module tb_gv_msm;
           in_reduce = 1'b0;
         end else if (current_seq >= 0) begin
           arrays_read[current_seq] = 1'b1;
+          pass_array_reads++;
           if (job_reads[current_seq] == 0)
             mismatch($sformatf("job %0d reads an array at %h", current_seq, u_harness.m_araddr));
         end
@@ -895,6 +927,7 @@ module tb_gv_msm;
   function automatic void accum_check();
     int seq = current_seq;
     int pid, bad, occupied_count, dummy;
+    bit disturbed;
     real rate;
     longint unsigned cycles = cycle - pass_first_read;
 
@@ -906,7 +939,8 @@ module tb_gv_msm;
       $display("NOTE pass of job %0d with status %0d, buckets not checked", seq, job_status[seq]);
       return;
     end
-    if (passes_seen[seq] >= pass_total[seq] && !job_upset[seq]) begin
+    disturbed = job_upset[seq] || job_stalled.exists(seq);
+    if (passes_seen[seq] >= pass_total[seq] && !disturbed) begin
       mismatch($sformatf(
                "job %0d: pass %0d beyond its %0d windows", seq, passes_seen[seq], pass_total[seq]));
       return;
@@ -914,16 +948,16 @@ module tb_gv_msm;
     pid = pass_base[seq] + passes_seen[seq];
 
     bad = passes_seen[seq] < pass_total[seq] ? bucket_compare(seq, pid, 1'b0, occupied_count) : NB;
-    if (bad != 0 && job_upset[seq] && passes_seen[seq] > 0 && bucket_compare(
+    if (bad != 0 && disturbed && passes_seen[seq] > 0 && bucket_compare(
             seq, pid - 1, 1'b0, dummy
         ) == 0) begin
       $display("NOTE job %0d pass %0d repeats window %0d", seq, job_pass, pass_window[pid-1]);
       pid--;
       passes_seen[seq]--;
       bad = 0;
-    end else if (bad != 0 && pass_upset) begin
-      $display("NOTE job %0d window %0d: %0d buckets differ after an upset", seq, pass_window[pid],
-               bad);
+    end else if (bad != 0 && (pass_upset || pass_stalled)) begin
+      $display("NOTE job %0d window %0d: %0d buckets differ after an upset or a held read", seq,
+               pass_window[pid], bad);
       bad = 0;
     end else if (bad != 0) begin
       void'(bucket_compare(seq, pid, 1'b1, occupied_count));
@@ -943,7 +977,8 @@ module tb_gv_msm;
         "RATE pass=%0d window=%0d adds=%0d cycles=%0d rate=%0.4f first_pass=%0d mul_util=%0.3f reads_peak=%0d",
         pass_number, pass_window[pid], pass_adds[pid], cycles, rate, passes_seen[seq] == 0,
         cycles == 0 ? 0.0 : real'(pass_mul_cycles) / real'(cycles), u_harness.u_mem.window_peak);
-    if (job_rate.exists(seq) && passes_seen[seq] > 0 && !pass_upset && rate < job_rate[seq])
+    if (job_rate.exists(seq) && passes_seen[seq] > 0 && !pass_upset && !pass_stalled &&
+        rate < job_rate[seq])
       mismatch($sformatf(
                "job %0d window %0d: rate %0.4f below the target %0.4f",
                seq,
@@ -982,6 +1017,9 @@ module tb_gv_msm;
     status  = int'(seen[0][3:0]);
     retries = int'(seen[0][8*REC_RETRIES+:32]);
     if (job_check[seq] == 0) return;
+    if (job_retries.exists(seq) && retries != job_retries[seq])
+      mismatch($sformatf("job %0d: record gives %0d retries, expected %0d", seq, retries,
+                         job_retries[seq]));
     foreach (upsets[i])
       if (upsets[i].seq == seq && !upsets[i].done)
         mismatch($sformatf("job %0d: an upset for pass %0d was never applied", seq, upsets[i].pass
@@ -1106,6 +1144,8 @@ module tb_gv_msm;
   int phase_log2, phase_reset, phase_abort;
   bit phase_scrub = 1'b0;
   int unsigned phase_scrub_ctrl, phase_scrub_interval;
+  bit phase_timeout_set = 1'b0;
+  int unsigned phase_timeout;
 
   task automatic scrub_write(input int unsigned ctrl, input int unsigned interval);
     int unsigned value;
@@ -1117,6 +1157,14 @@ module tb_gv_msm;
     reg_read(REG_SCRUB_CTRL, value);
     if (value != (ctrl & header("SCRUB_ENABLE")))
       mismatch($sformatf("SCRUB_CTRL reads %h, written %h", value, ctrl));
+  endtask
+
+  task automatic timeout_write(input int unsigned timeout);
+    int unsigned value;
+    if (REG_PASS_TIMEOUT == 0) REG_PASS_TIMEOUT = header("PASS_TIMEOUT");
+    reg_write(REG_PASS_TIMEOUT, timeout);
+    reg_read(REG_PASS_TIMEOUT, value);
+    if (value != timeout) mismatch($sformatf("PASS_TIMEOUT reads %0d, written %0d", value, timeout));
   endtask
 
   task automatic run_phase();
@@ -1144,6 +1192,7 @@ module tb_gv_msm;
     if (value != phase_log2) mismatch($sformatf("RING_LOG2 reads %0d", value));
     reg_write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_PFAULT | IRQ_WERR);
     if (phase_scrub) scrub_write(phase_scrub_ctrl, phase_scrub_interval);
+    if (phase_timeout_set) timeout_write(phase_timeout);
     reg_write(REG_CTRL, ctrl);
     reg_read(REG_RING_HEAD, head);
     reg_read(REG_RING_TAIL, tail);
@@ -1214,6 +1263,11 @@ module tb_gv_msm;
             $display("NOTE SCRUB_CTRL %h SCRUB_INTERVAL %h at cycle %0d, job %0d pass %0d",
                      actions[act].hold, actions[act].value, cycle, current_seq, job_pass);
             scrub_write(actions[act].hold, actions[act].value);
+          end
+          ACT_TIMEOUT: begin
+            $display("NOTE PASS_TIMEOUT %0d at cycle %0d, job %0d pass %0d", actions[act].value,
+                     cycle, current_seq, job_pass);
+            timeout_write(actions[act].value);
           end
           default: begin
             $display("NOTE reset at cycle %0d, job %0d pass %0d, %0d of %0d jobs completed", cycle,
@@ -1455,6 +1509,7 @@ module tb_gv_msm;
           phase_jobs.delete();
           actions.delete();
           phase_scrub = 1'b0;
+          phase_timeout_set = 1'b0;
           count_name.delete();
           count_addr.delete();
           count_start.delete();
@@ -1521,6 +1576,21 @@ module tb_gv_msm;
           code = $fscanf(fd, "%h %h", phase_scrub_ctrl, phase_scrub_interval);
           if (code != 2) finish_test("bad scrub line in the case file");
           phase_scrub = 1'b1;
+        end
+        "timeout": begin
+          code = $fscanf(fd, "%d", phase_timeout);
+          if (code != 1) finish_test("bad timeout line in the case file");
+          phase_timeout_set = 1'b1;
+        end
+        "stall": begin
+          code = $fscanf(fd, "%d %h %d %d", seq, addr, n[0], n[1]);
+          if (code != 4) finish_test("bad stall line in the case file");
+          job_stalled[seq] = 1'b1;
+          u_harness.u_mem.add_stall(addr, n[0], n[1]);
+        end
+        "retries": begin
+          code = $fscanf(fd, "%d %d", seq, n[0]);
+          job_retries[seq] = n[0];
         end
         "count": begin
           code = $fscanf(fd, "%s %d %d", word, n[0], n[1]);
