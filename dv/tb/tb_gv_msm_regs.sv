@@ -446,11 +446,13 @@ module tb_gv_msm_regs;
     add_reg("IRQ_ENABLE", 'h044, ACC_RW, 0, 32'hF);
     add_reg("SCRUB_CTRL", 'h050, ACC_RW, 0, 32'h1);
     add_reg("SCRUB_INTERVAL", 'h054, ACC_RW, 32'h400, 32'hFFFF_FFFF);
+    add_reg("PASS_TIMEOUT", 'h058, ACC_RW, 32'h0010_0000, 32'hFFFF_FFFF);
     add_reg("CNT_ECC_CORR", 'h060, ACC_RO, 0, 0);
     add_reg("CNT_ECC_UNCORR", 'h064, ACC_RO, 0, 0);
     add_reg("CNT_RETRY", 'h068, ACC_RO, 0, 0);
     add_reg("CNT_PFAULT", 'h06C, ACC_RO, 0, 0);
     add_reg("CNT_RECHECK", 'h070, ACC_RO, 0, 0);
+    add_reg("CNT_TIMEOUT", 'h074, ACC_RO, 0, 0);
     add_reg("PERF_BUSY_LO", 'h080, ACC_RO, 0, 0);
     add_reg("PERF_BUSY_HI", 'h084, ACC_RO, 0, 0);
     add_reg("PERF_ADDS_LO", 'h088, ACC_RO, 0, 0);
@@ -807,6 +809,28 @@ module tb_gv_msm_regs;
 
     check_all("after reset");
 
+    // VERSION AND PASS_TIMEOUT FROM RESET
+    reg_read(at["VERSION"], value);
+    expect_eq("VERSION major", value >> 16, 1);
+    expect_eq("VERSION minor", value & 32'hFFFF, 0);
+    shadow_write("PASS_TIMEOUT", 32'hFFFF_FFAB, 4'h1);
+    reg_read(at["PASS_TIMEOUT"], value);
+    expect_eq("PASS_TIMEOUT after a low-byte strobe", value, 32'h0010_00AB);
+    shadow_write("PASS_TIMEOUT", 32'h0000_0000, 4'h4);
+    reg_read(at["PASS_TIMEOUT"], value);
+    expect_eq("PASS_TIMEOUT after clearing byte 2", value, 32'h0000_00AB);
+    shadow_write("PASS_TIMEOUT", 32'h0000_0000);
+    reg_read(at["PASS_TIMEOUT"], value);
+    expect_eq("PASS_TIMEOUT turned off", value, 0);
+    shadow_write("PASS_TIMEOUT", 32'h0010_0000);
+    foreach (patterns[j]) begin
+      axil_write(at["CNT_TIMEOUT"], patterns[j], 4'hF, resp);
+      if (resp != RESP_OKAY) mismatch($sformatf("write of CNT_TIMEOUT answered %0d", resp));
+      reg_read(at["CNT_TIMEOUT"], value);
+      expect_eq($sformatf("CNT_TIMEOUT after writing %h", patterns[j]), value, 0);
+    end
+    check_all("after the time-out registers");
+
     // CTRL WHILE THE RING IS EMPTY
     shadow_write("CTRL", CTRL_ENABLE | CTRL_ABORT);
     check_all("CTRL enable and abort");
@@ -937,6 +961,7 @@ module tb_gv_msm_regs;
     shadow_write("DRING_BASE_LO", 32'h1234_5600);
     shadow_write("SCRUB_CTRL", 1);
     shadow_write("SCRUB_INTERVAL", 32'h77);
+    shadow_write("PASS_TIMEOUT", 32'h4321);
     shadow_write("IRQ_ENABLE", 32'hF);
     shadow_write("RING_LOG2", 7);
     shadow_write("RING_TAIL", 0);
@@ -1440,6 +1465,7 @@ module tb_gv_msm_regs;
                  RSN_OFF_CURVE, 0, 1'b0);
     expect_counter("CNT_RECHECK", 2, 32'hFFFF_FFFF);
     expect_counter("CNT_PFAULT", 1, 1);
+    expect_counter("CNT_TIMEOUT", 0, 0);
   endtask
 
   // COUNTER CARRY
