@@ -1468,6 +1468,119 @@ module tb_gv_msm_regs;
     expect_counter("CNT_TIMEOUT", 0, 0);
   endtask
 
+  // RING CUT WHILE IDLE
+  // Five jobs leave head and tail at 5 in a ring of 16. RING_LOG2 then falls to 2 while RING_TAIL
+  // is read back to back: a read taken after the write's response must see the tail masked to 1,
+  // no read may go back to 5 once it has seen 1, and no descriptor may be fetched.
+  localparam int RING_CUT_READS = 16;
+  localparam int RING_CUT_HOLD = 2000;
+  int desc_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_harness.m_arvalid && u_harness.m_arready && u_harness.m_arid == ID_DESC)
+      desc_reads++;
+  end
+
+  task automatic test_ring_cut();
+    job_t job;
+    int unsigned value;
+    int reads_before;
+    longint unsigned response_cycle;
+    longint unsigned read_cycle[$];
+    int unsigned read_value[$];
+    bit masked_seen = 1'b0;
+
+    ring_setup(4);
+    reg_write(at["CTRL"], CTRL_ENABLE);
+    for (int slot = 0; slot < 5; slot++) begin
+      make_empty_job(slot, 16'h0, job);
+      post_desc(slot, job);
+      clear_record(CRING_BASE, slot);
+    end
+    reg_write(at["RING_TAIL"], 5);
+    wait_head(5, "five count-zero jobs");
+    reg_read(at["STATUS"], value);
+    expect_eq("STATUS after five jobs", value, 0);
+    reg_write(at["IRQ_STATUS"], IRQ_ALL);
+    reads_before = desc_reads;
+
+    // RING_LOG2 WRITE AGAINST TAIL READS
+    fork
+      begin
+        s_awaddr  <= addr_of("RING_LOG2");
+        s_awvalid <= 1'b1;
+        s_wdata   <= 32'd2;
+        s_wstrb   <= 4'hF;
+        s_wvalid  <= 1'b1;
+        fork
+          begin
+            do @(posedge clk); while (!s_awready);
+            s_awvalid <= 1'b0;
+          end
+          begin
+            do @(posedge clk); while (!s_wready);
+            s_wvalid <= 1'b0;
+          end
+        join
+        do @(posedge clk); while (!(s_bvalid && s_bready));
+        response_cycle = cycle;
+        if (s_bresp != RESP_OKAY) mismatch($sformatf("RING_LOG2 write answered %0d", s_bresp));
+      end
+      begin
+        s_araddr <= addr_of("RING_TAIL");
+        for (int i = 0; i < RING_CUT_READS; i++) begin
+          s_arvalid <= 1'b1;
+          do @(posedge clk); while (!s_arready);
+          read_cycle.push_back(cycle);
+          s_arvalid <= 1'b0;
+          do @(posedge clk); while (!(s_rvalid && s_rready));
+          read_value.push_back(s_rdata);
+        end
+      end
+    join
+
+    foreach (read_value[i]) begin
+      if (read_value[i] != 5 && read_value[i] != 1)
+        mismatch($sformatf("RING_TAIL read %0d around the RING_LOG2 write gives %0d", i,
+                           read_value[i]));
+      else if (read_value[i] == 5 && (masked_seen || read_cycle[i] > response_cycle))
+        mismatch($sformatf(
+                 "RING_TAIL read %0d gives 5, %0d cycles after the RING_LOG2 response",
+                 i,
+                 longint'(read_cycle[i]) - longint'(response_cycle)
+                 ));
+      if (read_value[i] == 1) masked_seen = 1'b1;
+    end
+    if (read_cycle[RING_CUT_READS-1] <= response_cycle)
+      mismatch("every RING_TAIL read came before the RING_LOG2 response");
+    shadow["RING_LOG2"] = 2;
+
+    // NOTHING FETCHED
+    repeat (RING_CUT_HOLD) @(posedge clk);
+    if (desc_reads != reads_before)
+      mismatch($sformatf("%0d descriptor reads after RING_LOG2 fell to 2 on an idle ring",
+                         desc_reads - reads_before));
+    reg_read(at["RING_TAIL"], value);
+    expect_eq("RING_TAIL after RING_LOG2 fell to 2", value, 1);
+    reg_read(at["RING_HEAD"], value);
+    expect_eq("RING_HEAD after RING_LOG2 fell to 2", value, 1);
+    reg_read(at["STATUS"], value);
+    expect_eq("STATUS after RING_LOG2 fell to 2", value, 0);
+    reg_read(at["IRQ_STATUS"], value);
+    expect_eq("IRQ_STATUS after RING_LOG2 fell to 2", value, 0);
+
+    // RING RUNS AT THE NEW SIZE
+    make_empty_job(5, 16'h0, job);
+    post_desc(1, job);
+    clear_record(CRING_BASE, 1);
+    reg_write(at["RING_TAIL"], 2);
+    wait_head(2, "count-zero job in the ring of four");
+    check_record("count-zero job in the ring of four", CRING_BASE, 1, job, ST_OK, RSN_NONE, 0, 1'b1);
+    if (desc_reads != reads_before + 1)
+      mismatch($sformatf("%0d descriptor reads for one job in the ring of four",
+                         desc_reads - reads_before));
+  endtask
+
   // COUNTER CARRY
   // The busy count is forced to just below a carry out of its low word while a job runs, and
   // every LO and HI pair read across the carry must give one value of the count.
@@ -1547,7 +1660,8 @@ module tb_gv_msm_regs;
     SELECT_IRQ,
     SELECT_JOB,
     SELECT_FAULT,
-    SELECT_CARRY
+    SELECT_CARRY,
+    SELECT_RING
   } select_e;
   select_e selected = SELECT_NONE;
   bit test_done = 1'b0;
@@ -1579,6 +1693,12 @@ module tb_gv_msm_regs;
   initial begin
     wait (selected == SELECT_CARRY);
     test_carry();
+    test_done = 1'b1;
+  end
+
+  initial begin
+    wait (selected == SELECT_RING);
+    test_ring_cut();
     test_done = 1'b1;
   end
 
@@ -1634,7 +1754,7 @@ module tb_gv_msm_regs;
     expect_eq("SCRUB_INTERVAL written through reset", value, 32'h1234);
     apply_reset(4);
 
-    if (!(test inside {"access", "irq", "job", "fault", "carry"}))
+    if (!(test inside {"access", "irq", "job", "fault", "carry", "ring"}))
       mismatch($sformatf("unknown test %s", test));
     else begin
       case (test)
@@ -1642,6 +1762,7 @@ module tb_gv_msm_regs;
         "irq": selected = SELECT_IRQ;
         "job": selected = SELECT_JOB;
         "fault": selected = SELECT_FAULT;
+        "ring": selected = SELECT_RING;
         default: selected = SELECT_CARRY;
       endcase
       wait (test_done);
