@@ -803,8 +803,9 @@ module tb_gv_msm;
       // A pass ended by the time-out may see no accum_done, so in a job with a held read a new
       // pass is also taken from a scalar burst at the job's scalar base after other array reads.
       if (u_harness.m_arvalid && u_harness.m_arready && pass_read_seen && pass_array_reads > 0 &&
-          u_harness.m_arid == ID_SCALAR && current_seq >= 0 && job_stalled.exists(current_seq) &&
-          u_harness.m_araddr == job_d0[current_seq][127:64]) begin
+          u_harness.m_arid == ID_SCALAR && current_seq >= 0 && job_stalled.exists(
+              current_seq
+          ) && u_harness.m_araddr == job_d0[current_seq][127:64]) begin
         $display("NOTE job %0d: pass %0d starts without an accum_done of the one before",
                  current_seq, job_pass + 1);
         pass_begin();
@@ -977,8 +978,9 @@ module tb_gv_msm;
         "RATE pass=%0d window=%0d adds=%0d cycles=%0d rate=%0.4f first_pass=%0d mul_util=%0.3f reads_peak=%0d",
         pass_number, pass_window[pid], pass_adds[pid], cycles, rate, passes_seen[seq] == 0,
         cycles == 0 ? 0.0 : real'(pass_mul_cycles) / real'(cycles), u_harness.u_mem.window_peak);
-    if (job_rate.exists(seq) && passes_seen[seq] > 0 && !pass_upset && !pass_stalled &&
-        rate < job_rate[seq])
+    if (job_rate.exists(
+            seq
+        ) && passes_seen[seq] > 0 && !pass_upset && !pass_stalled && rate < job_rate[seq])
       mismatch($sformatf(
                "job %0d window %0d: rate %0.4f below the target %0.4f",
                seq,
@@ -1018,8 +1020,8 @@ module tb_gv_msm;
     retries = int'(seen[0][8*REC_RETRIES+:32]);
     if (job_check[seq] == 0) return;
     if (job_retries.exists(seq) && retries != job_retries[seq])
-      mismatch($sformatf("job %0d: record gives %0d retries, expected %0d", seq, retries,
-                         job_retries[seq]));
+      mismatch($sformatf(
+               "job %0d: record gives %0d retries, expected %0d", seq, retries, job_retries[seq]));
     foreach (upsets[i])
       if (upsets[i].seq == seq && !upsets[i].done)
         mismatch($sformatf("job %0d: an upset for pass %0d was never applied", seq, upsets[i].pass
@@ -1164,7 +1166,8 @@ module tb_gv_msm;
     if (REG_PASS_TIMEOUT == 0) REG_PASS_TIMEOUT = header("PASS_TIMEOUT");
     reg_write(REG_PASS_TIMEOUT, timeout);
     reg_read(REG_PASS_TIMEOUT, value);
-    if (value != timeout) mismatch($sformatf("PASS_TIMEOUT reads %0d, written %0d", value, timeout));
+    if (value != timeout)
+      mismatch($sformatf("PASS_TIMEOUT reads %0d, written %0d", value, timeout));
   endtask
 
   task automatic run_phase();

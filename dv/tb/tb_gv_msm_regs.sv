@@ -1541,8 +1541,8 @@ module tb_gv_msm_regs;
 
     foreach (read_value[i]) begin
       if (read_value[i] != 5 && read_value[i] != 1)
-        mismatch($sformatf("RING_TAIL read %0d around the RING_LOG2 write gives %0d", i,
-                           read_value[i]));
+        mismatch($sformatf(
+                 "RING_TAIL read %0d around the RING_LOG2 write gives %0d", i, read_value[i]));
       else if (read_value[i] == 5 && (masked_seen || read_cycle[i] > response_cycle))
         mismatch($sformatf(
                  "RING_TAIL read %0d gives 5, %0d cycles after the RING_LOG2 response",
@@ -1558,8 +1558,10 @@ module tb_gv_msm_regs;
     // NOTHING FETCHED
     repeat (RING_CUT_HOLD) @(posedge clk);
     if (desc_reads != reads_before)
-      mismatch($sformatf("%0d descriptor reads after RING_LOG2 fell to 2 on an idle ring",
-                         desc_reads - reads_before));
+      mismatch($sformatf(
+               "%0d descriptor reads after RING_LOG2 fell to 2 on an idle ring",
+               desc_reads - reads_before
+               ));
     reg_read(at["RING_TAIL"], value);
     expect_eq("RING_TAIL after RING_LOG2 fell to 2", value, 1);
     reg_read(at["RING_HEAD"], value);
@@ -1575,10 +1577,11 @@ module tb_gv_msm_regs;
     clear_record(CRING_BASE, 1);
     reg_write(at["RING_TAIL"], 2);
     wait_head(2, "count-zero job in the ring of four");
-    check_record("count-zero job in the ring of four", CRING_BASE, 1, job, ST_OK, RSN_NONE, 0, 1'b1);
+    check_record("count-zero job in the ring of four", CRING_BASE, 1, job, ST_OK, RSN_NONE, 0,
+                 1'b1);
     if (desc_reads != reads_before + 1)
-      mismatch($sformatf("%0d descriptor reads for one job in the ring of four",
-                         desc_reads - reads_before));
+      mismatch($sformatf(
+               "%0d descriptor reads for one job in the ring of four", desc_reads - reads_before));
   endtask
 
   // COUNTER CARRY
