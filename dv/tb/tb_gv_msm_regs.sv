@@ -486,6 +486,8 @@ module tb_gv_msm_regs;
     return mask;
   endfunction
 
+  localparam int unsigned PASS_TIMEOUT_FLOOR = 32'h0001_0000;  // least nonzero value stored
+
   // Value that a read-write register holds after a write, with clamping and tail masking.
   function automatic int unsigned rw_result(input reg_t entry, input int unsigned old,
                                             input int unsigned data, input logic [3:0] strb);
@@ -493,6 +495,8 @@ module tb_gv_msm_regs;
     int unsigned value = merged & entry.mask;
     if (entry.name == "RING_LOG2") value = merged > 16 ? 16 : merged;
     if (entry.name == "RING_TAIL") value &= (1 << shadow["RING_LOG2"]) - 1;
+    if (entry.name == "PASS_TIMEOUT" && value != 0 && value < PASS_TIMEOUT_FLOOR)
+      value = PASS_TIMEOUT_FLOOR;
     return value;
   endfunction
 
@@ -805,6 +809,15 @@ module tb_gv_msm_regs;
     int unsigned patterns[4] = '{32'hFFFF_FFFF, 32'h0, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
     int unsigned log2_values[6] = '{5, 0, 16, 17, 31, 32'hFFFF_FFFF};
     int unsigned log2_probes[2] = '{32'h20, 32'hA5A5_A5A5};
+    int unsigned timeout_writes[6] = '{1, 32'hFFFF, 32'h1_0000, 32'h1_0001, 32'hFFFF_FFFF, 2};
+    int unsigned timeout_reads[6] = '{
+        32'h1_0000,
+        32'h1_0000,
+        32'h1_0000,
+        32'h1_0001,
+        32'hFFFF_FFFF,
+        32'h1_0000
+    };
     int unmapped = 0;
 
     check_all("after reset");
@@ -818,7 +831,13 @@ module tb_gv_msm_regs;
     expect_eq("PASS_TIMEOUT after a low-byte strobe", value, 32'h0010_00AB);
     shadow_write("PASS_TIMEOUT", 32'h0000_0000, 4'h4);
     reg_read(at["PASS_TIMEOUT"], value);
-    expect_eq("PASS_TIMEOUT after clearing byte 2", value, 32'h0000_00AB);
+    expect_eq("PASS_TIMEOUT after clearing byte 2", value, PASS_TIMEOUT_FLOOR);
+    foreach (timeout_writes[j]) begin
+      shadow_write("PASS_TIMEOUT", timeout_writes[j]);
+      reg_read(at["PASS_TIMEOUT"], value);
+      expect_eq($sformatf("PASS_TIMEOUT after writing %h", timeout_writes[j]), value,
+                timeout_reads[j]);
+    end
     shadow_write("PASS_TIMEOUT", 32'h0000_0000);
     reg_read(at["PASS_TIMEOUT"], value);
     expect_eq("PASS_TIMEOUT turned off", value, 0);
@@ -961,7 +980,7 @@ module tb_gv_msm_regs;
     shadow_write("DRING_BASE_LO", 32'h1234_5600);
     shadow_write("SCRUB_CTRL", 1);
     shadow_write("SCRUB_INTERVAL", 32'h77);
-    shadow_write("PASS_TIMEOUT", 32'h4321);
+    shadow_write("PASS_TIMEOUT", 32'h0005_4321);
     shadow_write("IRQ_ENABLE", 32'hF);
     shadow_write("RING_LOG2", 7);
     shadow_write("RING_TAIL", 0);
