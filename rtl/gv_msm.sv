@@ -94,6 +94,7 @@ module gv_msm
   pass_cfg_t pass_cfg;
   logic flush;
   logic ingest_idle, recode_idle, sched_idle, fmul_idle, finv_idle, padd_idle, reduce_idle;
+  logic total_changed;
 
   // INGEST READS
   logic ing_rd_req_valid, ing_rd_req_ready;
@@ -267,6 +268,7 @@ module gv_msm
       .result_x_i         (result_x),
       .result_y_i         (result_y),
       .result_inf_i       (result_inf),
+      .total_changed_i    (total_changed),
       .stat_evt_i         (stat_evt),
       .scrub_enable_o     (scrub_enable),
       .scrub_interval_o   (scrub_interval)
@@ -579,6 +581,7 @@ module gv_msm
       .result_x_o         (result_x),
       .result_y_o         (result_y),
       .result_inf_o       (result_inf),
+      .total_changed_o    (total_changed),
       .idle_o             (reduce_idle)
   );
 

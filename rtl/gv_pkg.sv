@@ -131,7 +131,8 @@ package gv_pkg;
     logic                       check_curve;  // first pass of the job
     logic                       total_init;   // T = S_w instead of 2^c * T + S_w
     logic                       convert;      // last window, write the affine total
-    logic                       retry;        // rerun from the checkpoint
+    logic                       retry;        // second attempt of the window
+    logic                       restore;      // copy the checkpoint to the total first
   } pass_cfg_t;
 
   // INGEST TO RECODE

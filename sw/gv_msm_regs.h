@@ -11,7 +11,9 @@
 #define GV_REG_PARAM1          0x00Cu
 
 #define GV_ID_VALUE            0x47564D53u /* "GVMS" */
-#define GV_VERSION_VALUE       0x00010000u
+#define GV_VERSION_VALUE       0x00010000u /* major 31:16, minor 15:0 */
+#define GV_VERSION_MAJOR_SHIFT 16
+#define GV_VERSION_MINOR_MASK  0x0000FFFFu
 #define GV_PARAM0_FIELD_BITS_SHIFT   0
 #define GV_PARAM0_FIELD_BITS_MASK    0x0000FFFFu
 #define GV_PARAM0_WINDOW_BITS_SHIFT  16
@@ -57,12 +59,18 @@
 #define GV_SCRUB_ENABLE        (1u << 0)
 #define GV_REG_SCRUB_INTERVAL  0x054u
 
+/* PASS TIME-OUT */
+/* Cycles without progress that end a pass, 0 turns the time-out off. */
+#define GV_REG_PASS_TIMEOUT    0x058u
+#define GV_PASS_TIMEOUT_RESET  0x00100000u
+
 /* FAULT COUNTERS */
 #define GV_REG_CNT_ECC_CORR    0x060u
 #define GV_REG_CNT_ECC_UNCORR  0x064u
 #define GV_REG_CNT_RETRY       0x068u
 #define GV_REG_CNT_PFAULT      0x06Cu
 #define GV_REG_CNT_RECHECK     0x070u
+#define GV_REG_CNT_TIMEOUT     0x074u
 
 /* PERFORMANCE COUNTERS */
 /* Read _LO first: it latches the matching _HI word, which then reads the latched copy. */

@@ -98,6 +98,7 @@ module gv_host
     input logic        [FIELD_BITS-1:0] result_x_i,
     input logic        [FIELD_BITS-1:0] result_y_i,
     input logic                         result_inf_i,
+    input logic                         total_changed_i,
 
     // COUNTERS AND SCRUBBING
     input  stat_evt_t        stat_evt_i,
@@ -116,7 +117,8 @@ module gv_host
   logic enable, abort, halted;
   logic [AXI_ADDR_BITS-1:0] dring_base, cring_base;
   logic [RING_BITS-1:0] ring_mask, ring_tail, ring_head;
-  logic busy, done_ok, done_error, werr, pfault, retry;
+  logic busy, done_ok, done_error, werr, pfault, retry, timeout, progress;
+  logic [31:0] pass_timeout;
 
   // READ AND WRITE MASTERS
   logic desc_req_valid, desc_req_ready, desc_beat_valid;
@@ -132,6 +134,7 @@ module gv_host
 
   assign units_idle = ingest_idle_i && recode_idle_i && sched_idle_i && fmul_idle_i &&
       finv_idle_i && padd_idle_i && reduce_idle_i;
+  assign progress = stat_evt_i.mul_slot || ing_rd_beat_valid_o;
 
   // REGISTER BLOCK
   gv_host_regs #(
@@ -175,7 +178,9 @@ module gv_host
       .werr_i          (werr),
       .pfault_i        (pfault),
       .retry_i         (retry),
+      .timeout_i       (timeout),
       .stat_evt_i      (stat_evt_i),
+      .pass_timeout_o  (pass_timeout),
       .scrub_enable_o  (scrub_enable_o),
       .scrub_interval_o(scrub_interval_o),
       .irq_o           (irq_o)
@@ -204,6 +209,10 @@ module gv_host
       .werr_o           (werr),
       .pfault_o         (pfault),
       .retry_o          (retry),
+      .timeout_o        (timeout),
+      .pass_timeout_i   (pass_timeout),
+      .progress_i       (progress),
+      .total_changed_i  (total_changed_i),
       .pass_start_o     (pass_start_o),
       .pass_cfg_o       (pass_cfg_o),
       .flush_o          (flush_o),

@@ -27,12 +27,16 @@ module gv_host_job
     output logic                     werr_o,
     output logic                     pfault_o,
     output logic                     retry_o,
+    output logic                     timeout_o,
 
     // PASS CONTROL
-    output logic      pass_start_o,
-    output pass_cfg_t pass_cfg_o,
-    output logic      flush_o,
-    input  logic      units_idle_i,
+    output logic             pass_start_o,
+    output pass_cfg_t        pass_cfg_o,
+    output logic             flush_o,
+    input  logic             units_idle_i,
+    input  logic      [31:0] pass_timeout_i,
+    input  logic             progress_i,
+    input  logic             total_changed_i,
 
     // DESCRIPTOR READS
     output logic     desc_req_valid_o,
@@ -127,9 +131,10 @@ module gv_host_job
 
   // WINDOW LOOP
   logic [WINDOW_IDX_BITS-1:0] window_q, window_next;
-  logic check_curve_q, total_init_q, convert_q, retry_q;
+  logic check_curve_q, total_init_q, convert_q, retry_q, restore_q;
   logic [RETRY_BITS-1:0] retries_q;
   logic abort_q, pass_start_q, flush_q;
+  logic timed_out_q, timeout_in_run_q;  // stop that returns to PASS_WAIT
 
   assign window_next = window_q - 1'b1;
 
@@ -137,9 +142,31 @@ module gv_host_job
   job_status_e status_q;
   reason_e reason_q;
   logic [INDEX_BITS-1:0] index_q;
-  logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q;
+  logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q;
   logic [FE-1:0] result_x_q, result_y_q;
   logic result_inf_q;
+
+  // PASS TIME-OUT
+  // The count restarts on every move between PASS_WAIT and PASS_RUN, and the
+  // first cycle in the new state never times out, so that a count left from
+  // the other state cannot end it.
+  logic [31:0] stall_q;
+  logic stall_run_q, stalling, timeout_fire;
+
+  assign stalling = (state_q inside {JOB_PASS_WAIT, JOB_PASS_RUN}) &&
+      ((state_q == JOB_PASS_RUN) == stall_run_q);
+  assign timeout_fire = stalling && (pass_timeout_i != '0) && (stall_q >= pass_timeout_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+      stall_run_q <= 1'b0;
+    end else begin
+      stall_run_q <= (state_q == JOB_PASS_RUN);
+      if (!stalling || progress_i) stall_q <= '0;
+      else if (stall_q != '1) stall_q <= stall_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,10 +189,13 @@ module gv_host_job
       total_init_q <= 1'b0;
       convert_q <= 1'b0;
       retry_q <= 1'b0;
+      restore_q <= 1'b0;
       retries_q <= '0;
       abort_q <= 1'b0;
       pass_start_q <= 1'b0;
       flush_q <= 1'b0;
+      timed_out_q <= 1'b0;
+      timeout_in_run_q <= 1'b0;
       status_q <= ST_OK;
       reason_q <= RSN_NONE;
       index_q <= '0;
@@ -174,6 +204,7 @@ module gv_host_job
       werr_q <= 1'b0;
       pfault_q <= 1'b0;
       retry_evt_q <= 1'b0;
+      timeout_evt_q <= 1'b0;
     end else begin
       pass_start_q <= 1'b0;
       done_ok_q <= 1'b0;
@@ -181,6 +212,7 @@ module gv_host_job
       werr_q <= 1'b0;
       pfault_q <= 1'b0;
       retry_evt_q <= 1'b0;
+      timeout_evt_q <= 1'b0;
 
       // An abort is held for the job that is running when it is written.
       if (abort_i) abort_q <= 1'b1;
@@ -241,6 +273,8 @@ module gv_host_job
           total_init_q <= 1'b1;
           convert_q <= (top_window_q == first_window);
           retry_q <= 1'b0;
+          restore_q <= 1'b0;
+          timed_out_q <= 1'b0;
           if (desc_error_q) begin
             status_q <= ST_DESC_ERROR;
             state_q  <= JOB_RECORD_REQ;
@@ -283,6 +317,17 @@ module gv_host_job
           end else if (units_idle_i) begin
             pass_start_q <= 1'b1;
             state_q <= JOB_PASS_RUN;
+          end else if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            timeout_in_run_q <= 1'b0;
+            state_q <= JOB_DRAIN;
+            if (retry_q) begin
+              status_q <= ST_PERM_FAULT;
+            end else begin
+              timed_out_q <= 1'b1;
+              retries_q   <= retries_q + 1'b1;
+              retry_evt_q <= 1'b1;
+            end
           end
         end
 
@@ -303,6 +348,7 @@ module gv_host_job
                   check_curve_q <= 1'b0;
                   total_init_q <= 1'b0;
                   retry_q <= 1'b0;
+                  restore_q <= 1'b0;
                   state_q <= JOB_PASS_WAIT;
                 end
               end
@@ -314,6 +360,7 @@ module gv_host_job
                   // A retried first pass checks the curve again, because a
                   // landing parity error leaves later elements unchecked.
                   retry_q <= 1'b1;
+                  restore_q <= 1'b1;
                   retries_q <= retries_q + 1'b1;
                   retry_evt_q <= 1'b1;
                   state_q <= JOB_PASS_WAIT;
@@ -327,6 +374,17 @@ module gv_host_job
           end else if (abort_q) begin
             status_q <= ST_ABORTED;
             state_q  <= JOB_DRAIN;
+          end else if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            timeout_in_run_q <= 1'b1;
+            state_q <= JOB_DRAIN;
+            if (retry_q) begin
+              status_q <= ST_PERM_FAULT;
+            end else begin
+              timed_out_q <= 1'b1;
+              retries_q   <= retries_q + 1'b1;
+              retry_evt_q <= 1'b1;
+            end
           end
         end
 
@@ -338,10 +396,20 @@ module gv_host_job
           end
         end
 
+        // The reduction holds total_changed_i through the flush. A pass that
+        // had begun to change the total reruns from the checkpoint, and one
+        // stopped before that keeps the total it started with.
         JOB_FLUSH: begin
           if (units_idle_i) begin
             flush_q <= 1'b0;
-            state_q <= JOB_RECORD_REQ;
+            if (timed_out_q) begin
+              timed_out_q <= 1'b0;
+              retry_q <= 1'b1;
+              restore_q <= restore_q || (timeout_in_run_q && total_changed_i);
+              state_q <= JOB_PASS_WAIT;
+            end else begin
+              state_q <= JOB_RECORD_REQ;
+            end
           end
         end
 
@@ -426,6 +494,7 @@ module gv_host_job
   assign pass_cfg_o.total_init = total_init_q;
   assign pass_cfg_o.convert = convert_q;
   assign pass_cfg_o.retry = retry_q;
+  assign pass_cfg_o.restore = restore_q;
 
   assign ring_head_o = head_q;
   assign busy_o = (state_q != JOB_IDLE);
@@ -434,6 +503,7 @@ module gv_host_job
   assign werr_o = werr_q;
   assign pfault_o = pfault_q;
   assign retry_o = retry_evt_q;
+  assign timeout_o = timeout_evt_q;
 
   // UNUSED FIELDS
   logic unused_beat;
@@ -454,6 +524,14 @@ module gv_host_job
       window_in_range,
       (state_q == JOB_PASS_RUN) |-> ((window_q < WINDOW_IDX_BITS'(NW)) && (window_q >= first_window)))
   `GV_ASSERT(head_in_ring, busy_o |-> ((head_q & ~active_mask_q) == '0))
+  `GV_ASSERT(timeout_in_pass, timeout_o |-> ($past(state_q) inside {JOB_PASS_WAIT, JOB_PASS_RUN}))
+  `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
+  `GV_ASSERT(timed_out_in_stop, timed_out_q |-> (state_q inside {JOB_DRAIN, JOB_FLUSH}))
+  `GV_ASSERT(timed_out_first_attempt, timed_out_q |-> (!retry_q && (status_q == ST_OK)))
+  `GV_ASSERT(
+      timed_out_returns,
+      (timed_out_q && (state_q == JOB_FLUSH) && units_idle_i) |=> ((state_q == JOB_PASS_WAIT) && retry_q))
+  `GV_ASSERT(restore_only_with_retry, pass_cfg_o.restore |-> pass_cfg_o.retry)
   `GV_ASSERT_KNOWN(state_known, state_q)
 
 endmodule

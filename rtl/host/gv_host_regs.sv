@@ -49,7 +49,11 @@ module gv_host_regs
     input logic      werr_i,
     input logic      pfault_i,
     input logic      retry_i,
+    input logic      timeout_i,
     input stat_evt_t stat_evt_i,
+
+    // PASS TIME-OUT
+    output logic [31:0] pass_timeout_o,
 
     // SCRUBBING
     output logic        scrub_enable_o,
@@ -81,11 +85,13 @@ module gv_host_regs
   localparam reg_addr_t REG_IRQ_ENABLE = 12'h044;
   localparam reg_addr_t REG_SCRUB_CTRL = 12'h050;
   localparam reg_addr_t REG_SCRUB_INTERVAL = 12'h054;
+  localparam reg_addr_t REG_PASS_TIMEOUT = 12'h058;
   localparam reg_addr_t REG_CNT_ECC_CORR = 12'h060;
   localparam reg_addr_t REG_CNT_ECC_UNCORR = 12'h064;
   localparam reg_addr_t REG_CNT_RETRY = 12'h068;
   localparam reg_addr_t REG_CNT_PFAULT = 12'h06C;
   localparam reg_addr_t REG_CNT_RECHECK = 12'h070;
+  localparam reg_addr_t REG_CNT_TIMEOUT = 12'h074;
   localparam reg_addr_t REG_PERF_BUSY_LO = 12'h080;
   localparam reg_addr_t REG_PERF_BUSY_HI = 12'h084;
   localparam reg_addr_t REG_PERF_ADDS_LO = 12'h088;
@@ -103,6 +109,7 @@ module gv_host_regs
   localparam int RING_LOG2_BITS = 5;
   localparam int RING_LOG2_MAX = 16;
   localparam reg_data_t SCRUB_INTERVAL_RESET = 32'h0000_0400;
+  localparam reg_data_t PASS_TIMEOUT_RESET = 32'h0010_0000;
 
   // IRQ BITS
   localparam int IRQ_DONE = 0;
@@ -116,7 +123,8 @@ module gv_host_regs
       REG_ID, REG_VERSION, REG_PARAM0, REG_PARAM1, REG_CTRL, REG_STATUS, REG_DRING_BASE_LO,
       REG_DRING_BASE_HI, REG_CRING_BASE_LO, REG_CRING_BASE_HI, REG_RING_LOG2, REG_RING_HEAD,
       REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_SCRUB_CTRL, REG_SCRUB_INTERVAL,
-      REG_CNT_ECC_CORR, REG_CNT_ECC_UNCORR, REG_CNT_RETRY, REG_CNT_PFAULT, REG_CNT_RECHECK,
+      REG_PASS_TIMEOUT, REG_CNT_ECC_CORR, REG_CNT_ECC_UNCORR, REG_CNT_RETRY, REG_CNT_PFAULT,
+      REG_CNT_RECHECK, REG_CNT_TIMEOUT,
       REG_PERF_BUSY_LO, REG_PERF_BUSY_HI, REG_PERF_ADDS_LO, REG_PERF_ADDS_HI, REG_PERF_BATCHES,
       REG_PERF_SLOTS_LO, REG_PERF_SLOTS_HI:
       mapped = 1'b1;
@@ -187,7 +195,7 @@ module gv_host_regs
   reg_data_t byte_mask, write_bits;
   logic wr_ctrl, wr_status, wr_dring_lo, wr_dring_hi, wr_cring_lo, wr_cring_hi;
   logic wr_ring_log2, wr_ring_tail, wr_irq_status, wr_irq_enable;
-  logic wr_scrub_ctrl, wr_scrub_interval;
+  logic wr_scrub_ctrl, wr_scrub_interval, wr_pass_timeout;
 
   assign byte_mask = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
   assign write_bits = w_data_q & byte_mask;
@@ -204,6 +212,7 @@ module gv_host_regs
   assign wr_irq_enable = write_fire && (aw_addr_q == REG_IRQ_ENABLE);
   assign wr_scrub_ctrl = write_fire && (aw_addr_q == REG_SCRUB_CTRL);
   assign wr_scrub_interval = write_fire && (aw_addr_q == REG_SCRUB_INTERVAL);
+  assign wr_pass_timeout = write_fire && (aw_addr_q == REG_PASS_TIMEOUT);
 
   function automatic reg_data_t merge(input reg_data_t old_value, input reg_data_t mask,
                                       input reg_data_t bits);
@@ -220,10 +229,11 @@ module gv_host_regs
   logic [RING_BITS-1:0] ring_tail_q, ring_mask;
   logic [IRQ_BITS-1:0] irq_status_q, irq_enable_q, irq_set;
   logic scrub_enable_q;
-  reg_data_t scrub_interval_q;
+  reg_data_t scrub_interval_q, pass_timeout_q;
   logic irq_q;
   reg_data_t ctrl_write, dring_lo_write, dring_hi_write, cring_lo_write, cring_hi_write;
   reg_data_t log2_write, tail_write, irq_enable_write, scrub_ctrl_write, scrub_interval_write;
+  reg_data_t pass_timeout_write;
 
   for (genvar i = 0; i < RING_BITS; i++) begin : g_ring_mask
     assign ring_mask[i] = (ring_log2_q > RING_LOG2_BITS'(i));
@@ -239,6 +249,7 @@ module gv_host_regs
   assign irq_enable_write = merge({28'd0, irq_enable_q}, byte_mask, write_bits);
   assign scrub_ctrl_write = merge({31'd0, scrub_enable_q}, byte_mask, write_bits);
   assign scrub_interval_write = merge(scrub_interval_q, byte_mask, write_bits);
+  assign pass_timeout_write = merge(pass_timeout_q, byte_mask, write_bits);
 
   assign irq_set[IRQ_DONE] = done_ok_i;
   assign irq_set[IRQ_ERROR] = done_error_i;
@@ -261,6 +272,7 @@ module gv_host_regs
       irq_enable_q <= '0;
       scrub_enable_q <= 1'b0;
       scrub_interval_q <= SCRUB_INTERVAL_RESET;
+      pass_timeout_q <= PASS_TIMEOUT_RESET;
       irq_q <= 1'b0;
     end else begin
       if (wr_ctrl) enable_q <= ctrl_write[0];
@@ -288,6 +300,7 @@ module gv_host_regs
       if (wr_irq_enable) irq_enable_q <= irq_enable_write[IRQ_BITS-1:0];
       if (wr_scrub_ctrl) scrub_enable_q <= scrub_ctrl_write[0];
       if (wr_scrub_interval) scrub_interval_q <= scrub_interval_write;
+      if (wr_pass_timeout) pass_timeout_q <= pass_timeout_write;
 
       irq_q <= |(irq_status_q & irq_enable_q);
     end
@@ -302,12 +315,14 @@ module gv_host_regs
   assign ring_tail_o = ring_tail_q;
   assign scrub_enable_o = scrub_enable_q;
   assign scrub_interval_o = scrub_interval_q;
+  assign pass_timeout_o = pass_timeout_q;
   assign irq_o = irq_q;
 
   // COUNTERS
   stat_evt_t stat_q;
-  logic busy_q, retry_q, pfault_evt_q;
+  logic busy_q, retry_q, pfault_evt_q, timeout_q;
   reg_data_t cnt_ecc_corr_q, cnt_ecc_uncorr_q, cnt_retry_q, cnt_pfault_q, cnt_recheck_q;
+  reg_data_t cnt_timeout_q;
   reg_data_t perf_batches_q;
   logic [63:0] perf_busy_q, perf_adds_q, perf_slots_q;
 
@@ -317,11 +332,13 @@ module gv_host_regs
       busy_q <= 1'b0;
       retry_q <= 1'b0;
       pfault_evt_q <= 1'b0;
+      timeout_q <= 1'b0;
       cnt_ecc_corr_q <= '0;
       cnt_ecc_uncorr_q <= '0;
       cnt_retry_q <= '0;
       cnt_pfault_q <= '0;
       cnt_recheck_q <= '0;
+      cnt_timeout_q <= '0;
       perf_busy_q <= '0;
       perf_adds_q <= '0;
       perf_batches_q <= '0;
@@ -331,11 +348,13 @@ module gv_host_regs
       busy_q <= busy_i;
       retry_q <= retry_i;
       pfault_evt_q <= pfault_i;
+      timeout_q <= timeout_i;
       cnt_ecc_corr_q <= bump(cnt_ecc_corr_q, stat_q.ecc_corrected);
       cnt_ecc_uncorr_q <= bump(cnt_ecc_uncorr_q, stat_q.ecc_uncorrectable);
       cnt_retry_q <= bump(cnt_retry_q, retry_q);
       cnt_pfault_q <= bump(cnt_pfault_q, pfault_evt_q);
       cnt_recheck_q <= bump(cnt_recheck_q, stat_q.curve_recheck);
+      cnt_timeout_q <= bump(cnt_timeout_q, timeout_q);
       perf_busy_q <= perf_busy_q + 64'(busy_q);
       perf_adds_q <= perf_adds_q + 64'(stat_q.bucket_add);
       perf_batches_q <= perf_batches_q + 32'(stat_q.batch_inverted);
@@ -390,11 +409,13 @@ module gv_host_regs
       REG_IRQ_ENABLE: read_value = {28'd0, irq_enable_q};
       REG_SCRUB_CTRL: read_value = {31'd0, scrub_enable_q};
       REG_SCRUB_INTERVAL: read_value = scrub_interval_q;
+      REG_PASS_TIMEOUT: read_value = pass_timeout_q;
       REG_CNT_ECC_CORR: read_value = cnt_ecc_corr_q;
       REG_CNT_ECC_UNCORR: read_value = cnt_ecc_uncorr_q;
       REG_CNT_RETRY: read_value = cnt_retry_q;
       REG_CNT_PFAULT: read_value = cnt_pfault_q;
       REG_CNT_RECHECK: read_value = cnt_recheck_q;
+      REG_CNT_TIMEOUT: read_value = cnt_timeout_q;
       REG_PERF_BUSY_LO: read_value = perf_busy_q[31:0];
       REG_PERF_BUSY_HI: read_value = busy_hi_q;
       REG_PERF_ADDS_LO: read_value = perf_adds_q[31:0];

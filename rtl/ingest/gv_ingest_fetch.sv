@@ -150,7 +150,7 @@ module gv_ingest_fetch
 
   logic unused_pass_cfg;
   assign unused_pass_cfg = ^{pass_cfg_i.window, pass_cfg_i.check_curve, pass_cfg_i.total_init,
-                             pass_cfg_i.convert, pass_cfg_i.retry};
+                             pass_cfg_i.convert, pass_cfg_i.retry, pass_cfg_i.restore};
 
   // ASSERTIONS
   `GV_ASSERT_HANDSHAKE(fetch_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i,

@@ -312,7 +312,7 @@ module gv_recode
   logic unused_pass_cfg;
   assign unused_pass_cfg = ^{pass_cfg_i.point_base, pass_cfg_i.scalar_base,
                              pass_cfg_i.check_curve, pass_cfg_i.total_init, pass_cfg_i.convert,
-                             pass_cfg_i.retry, elem_scalar_i};
+                             pass_cfg_i.retry, pass_cfg_i.restore, elem_scalar_i};
 
   // ASSERTIONS
   `GV_ASSERT_HANDSHAKE(recode_elem_in, elem_valid_i, elem_ready_o, {

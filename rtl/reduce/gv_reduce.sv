@@ -78,6 +78,7 @@ module gv_reduce
     output logic        [FIELD_BITS-1:0] result_x_o,
     output logic        [FIELD_BITS-1:0] result_y_o,
     output logic                         result_inf_o,
+    output logic                         total_changed_o,
     output logic                         idle_o
 );
 
@@ -583,6 +584,7 @@ module gv_reduce
 
   // PASS STATE
   logic reducing_q, fail_q, engine_fail, engine_perm, engine_finish, engine_idle, engine_inf;
+  logic total_changed_q, engine_total_changed;
   logic [FE-1:0] engine_x, engine_y;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -615,7 +617,7 @@ module gv_reduce
       .start_i                  (accum_done_i && !flush_i),
       .total_init_i             (pass_cfg_i.total_init),
       .convert_i                (pass_cfg_i.convert),
-      .retry_i                  (pass_cfg_i.retry),
+      .restore_i                (pass_cfg_i.restore),
       .reject_i                 (fail_q),
       .fetch_valid_o            (fetch_valid),
       .fetch_ready_i            (fetch_ready),
@@ -649,8 +651,24 @@ module gv_reduce
       .result_x_o               (engine_x),
       .result_y_o               (engine_y),
       .result_inf_o             (engine_inf),
+      .total_changed_o          (engine_total_changed),
       .idle_o                   (engine_idle)
   );
+
+  // TOTAL CHANGE
+  // Only a pass start clears it, so that the job controller still reads it
+  // after the flush of a timed-out pass.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_changed_q <= 1'b0;
+    end else if (pass_start_i) begin
+      total_changed_q <= 1'b0;
+    end else if (engine_total_changed) begin
+      total_changed_q <= 1'b1;
+    end
+  end
+
+  assign total_changed_o = total_changed_q;
 
   // WINDOW RESULT
   // A failed retry is a permanent fault, and so is a conversion that failed

@@ -16,7 +16,7 @@ module gv_reduce_engine
     input logic start_i,
     input logic total_init_i,
     input logic convert_i,
-    input logic retry_i,
+    input logic restore_i,
     input logic reject_i,
 
     // BUCKET READS
@@ -57,6 +57,7 @@ module gv_reduce_engine
     output logic [FIELD_BITS-1:0] result_x_o,
     output logic [FIELD_BITS-1:0] result_y_o,
     output logic                  result_inf_o,
+    output logic                  total_changed_o,
     output logic                  idle_o
 );
 
@@ -93,6 +94,7 @@ module gv_reduce_engine
   logic [CONTEXTS-1:0] thread_fetch_valid, thread_fetch_ready, thread_rsp_valid;
   logic [BUCKET_BITS-1:0] thread_fetch_bucket[CONTEXTS];
   logic [CONTEXTS-1:0] thread_done, thread_idle, thread_fail, thread_perm, thread_finish;
+  logic [CONTEXTS-1:0] thread_total_changed;
   logic [CONTEXTS-1:0] thread_result_inf;
   logic [CONTEXTS-1:0] inf_we, inf_value;
   point_ref_t inf_ref[CONTEXTS];
@@ -153,7 +155,7 @@ module gv_reduce_engine
         .start_i                  (start_i),
         .total_init_i             (total_init_i),
         .convert_i                (convert_i),
-        .retry_i                  (retry_i),
+        .restore_i                (restore_i),
         .reject_i                 (reject_i),
         .issue_req_o              (issue_req[t]),
         .issue_op_o               (issue_op[t]),
@@ -189,7 +191,8 @@ module gv_reduce_engine
         .fail_o                   (thread_fail[t]),
         .perm_o                   (thread_perm[t]),
         .finish_o                 (thread_finish[t]),
-        .result_inf_o             (thread_result_inf[t])
+        .result_inf_o             (thread_result_inf[t]),
+        .total_changed_o          (thread_total_changed[t])
     );
   end
 
@@ -658,6 +661,7 @@ module gv_reduce_engine
   assign perm_o = thread_perm[JOIN_ID];
   assign finish_o = thread_finish[JOIN_ID];
   assign result_inf_o = thread_result_inf[JOIN_ID];
+  assign total_changed_o = |thread_total_changed;
   assign idle_o = (&thread_idle) && (outstanding_q == '0) && !r_valid_q && !o_valid_q &&
       !inv_out_q && !fetch_busy_q;
 

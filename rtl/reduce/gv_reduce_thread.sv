@@ -16,7 +16,7 @@ module gv_reduce_thread
     input logic start_i,
     input logic total_init_i,
     input logic convert_i,
-    input logic retry_i,
+    input logic restore_i,
     input logic reject_i,
 
     // ISSUE
@@ -63,7 +63,8 @@ module gv_reduce_thread
     output logic                fail_o,
     output logic                perm_o,
     output logic                finish_o,
-    output logic                result_inf_o
+    output logic                result_inf_o,
+    output logic                total_changed_o
 );
 
   `include "gv_assert.svh"
@@ -134,6 +135,7 @@ module gv_reduce_thread
   logic [INFLIGHT_BITS-1:0] flag_inflight_q;  // results that set a zero flag
   logic result_inf_q, result_inf_d;
   logic conv_fail_q, conv_fail_d, conv_redo_q, conv_redo_d, perm_q, perm_d;
+  logic checkpoint_landed;
 
   uop_t uop;
   logic ctl_go, ctl_true;
@@ -283,6 +285,7 @@ module gv_reduce_thread
     return value;
   endfunction
 
+  assign checkpoint_landed = (inflight_q == '0) && !pipe_busy_i;
   assign inf_dst = inf_of(dst_q, inf_i);
   assign inf_src = inf_of(src_q, inf_i);
   assign inf_running_sum = inf_i[THREAD_ID*2];
@@ -514,9 +517,9 @@ module gv_reduce_thread
       SQ_CHECKPOINT: begin
         inf_we_o = 1'b1;
         inf_value_o = 1'b1;
-        inf_ref_o = retry_i ? TOTAL : CHECKPOINT;
-        dst_d = retry_i ? TOTAL : CHECKPOINT;
-        src_d = retry_i ? CHECKPOINT : TOTAL;
+        inf_ref_o = restore_i ? TOTAL : CHECKPOINT;
+        dst_d = restore_i ? TOTAL : CHECKPOINT;
+        src_d = restore_i ? CHECKPOINT : TOTAL;
         state_d = SQ_CHECKPOINT_COPY;
       end
 
@@ -526,10 +529,14 @@ module gv_reduce_thread
         state_d   = SQ_CALL;
       end
 
+      // The copy lands before the total changes, because a flush drops
+      // results still in flight and would leave a torn checkpoint.
       SQ_HORNER: begin
         count_d = '0;
         dst_d   = TOTAL;
-        if (total_init_i) begin
+        if (!checkpoint_landed) begin
+          state_d = SQ_HORNER;
+        end else if (total_init_i) begin
           inf_we_o = 1'b1;
           inf_value_o = 1'b1;
           inf_ref_o = TOTAL;
@@ -691,6 +698,16 @@ module gv_reduce_thread
       !pipe_busy_i;
   assign result_inf_o = result_inf_q;
   assign perm_o = perm_q;
+
+  // TOTAL CHANGE
+  // A restore writes the total from the copy on, and any other pass from
+  // the Horner step on.
+  if (KIND == KIND_JOIN) begin : g_total_changed
+    assign total_changed_o = ((state_q == SQ_CHECKPOINT) && restore_i) ||
+        ((state_q == SQ_HORNER) && checkpoint_landed);
+  end else begin : g_total_fixed
+    assign total_changed_o = 1'b0;
+  end
 
   `GV_ASSERT(thread_grant_requested, issue_grant_i |-> issue_req_o)
   `GV_ASSERT(thread_uop_decoded, uop_q == reduce_uop(pc_q))
