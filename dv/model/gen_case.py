@@ -7,6 +7,8 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
 
   cfg FE CB PB C NW NB BATCH            build, checked against the compiled top (decimal)
   watchdog CYCLES                       cycle limit of the whole run (decimal)
+  timeout CYCLES                        PASS_TIMEOUT written before every phase, from the case's
+                                        pass_timeout (decimal); without it the reset value stays
   mem LATENCY BP_PERCENT REORDER SEED   memory model behaviour (decimal)
   memerr LO HI RESP                     beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR); a case
                                         with a job that maps its arrays gets DECERR lines for every
@@ -314,6 +316,8 @@ class CaseWriter:
         eng, case = self.eng, self.case
         self.emit("cfg", eng.fe, eng.cb, eng.pb, eng.c, eng.nw, eng.nb, eng.batch_max)
         self.emit("watchdog", case.get("watchdog_cycles", 2_000_000))
+        if "pass_timeout" in case:
+            self.emit("timeout", case["pass_timeout"])
         for name in case.get("sched_events", []):
             self.emit("event", name)
         mem = case.get("memory", {})

@@ -136,6 +136,7 @@ module tb_gv_msm;
   int unsigned REG_RING_LOG2, REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE;
   int unsigned REG_PERF_BUSY, REG_PERF_ADDS, REG_PERF_BATCHES, REG_PERF_SLOTS;
   int unsigned REG_SCRUB_CTRL, REG_SCRUB_INTERVAL, REG_CNT_ECC_CORR, REG_CNT_ECC_UNCORR;
+  int unsigned REG_PASS_TIMEOUT;
   int unsigned CTRL_ENABLE, CTRL_ABORT, STATUS_BUSY, STATUS_PFAULT, STATUS_WERR, STATUS_HALTED;
   int unsigned IRQ_DONE, IRQ_ERROR, IRQ_PFAULT, IRQ_WERR;
   int unsigned REC_RETRIES;
@@ -168,6 +169,7 @@ module tb_gv_msm;
     REG_PERF_SLOTS = header("PERF_SLOTS_LO");
     REG_SCRUB_CTRL = header("SCRUB_CTRL");
     REG_SCRUB_INTERVAL = header("SCRUB_INTERVAL");
+    REG_PASS_TIMEOUT = header("PASS_TIMEOUT");
     REG_CNT_ECC_CORR = header("CNT_ECC_CORR");
     REG_CNT_ECC_UNCORR = header("CNT_ECC_UNCORR");
     CTRL_ENABLE = header("CTRL_ENABLE");
@@ -303,6 +305,9 @@ module tb_gv_msm;
   int current_seq = -1;
   int passes_seen[int];
   int job_pass = -1;  // passes of the running job so far, retries included, minus one
+  int start_seq = -1;
+  int passes_started = 0;  // pass starts of the running job, timed-out passes included
+  int drops_due = 0;  // landings still to hide
   bit arrays_read[int];
   bit job_upset[int];  // an upset was applied during the job
   longint unsigned dring_base, cring_base;
@@ -1119,6 +1124,20 @@ module tb_gv_msm;
       mismatch($sformatf("SCRUB_CTRL reads %h, written %h", value, ctrl));
   endtask
 
+  // PASS TIME-OUT
+  // A case can lower PASS_TIMEOUT so that a hung pass ends within its watchdog. It is written
+  // before every phase, because a reset between phases restores the reset value.
+  bit pass_timeout_set = 1'b0;
+  int unsigned pass_timeout;
+
+  task automatic pass_timeout_write();
+    int unsigned value;
+    reg_write(REG_PASS_TIMEOUT, pass_timeout);
+    reg_read(REG_PASS_TIMEOUT, value);
+    if (value != pass_timeout)
+      mismatch($sformatf("PASS_TIMEOUT reads %h, written %h", value, pass_timeout));
+  endtask
+
   task automatic run_phase();
     int unsigned value, irq_bits, head, new_head, tail;
     int unsigned owed = 0;  // causes of completions whose bit has not been read yet
@@ -1144,6 +1163,7 @@ module tb_gv_msm;
     if (value != phase_log2) mismatch($sformatf("RING_LOG2 reads %0d", value));
     reg_write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_PFAULT | IRQ_WERR);
     if (phase_scrub) scrub_write(phase_scrub_ctrl, phase_scrub_interval);
+    if (pass_timeout_set) pass_timeout_write();
     reg_write(REG_CTRL, ctrl);
     reg_read(REG_RING_HEAD, head);
     reg_read(REG_RING_TAIL, tail);
@@ -1433,6 +1453,11 @@ module tb_gv_msm;
                         ));
         end
         "watchdog": code = $fscanf(fd, "%d", watchdog);
+        "timeout": begin
+          code = $fscanf(fd, "%d", pass_timeout);
+          if (code != 1) finish_test("bad timeout line in the case file");
+          pass_timeout_set = 1'b1;
+        end
         "event": begin
           code = $fscanf(fd, "%s", word);
           sched_required.push_back(word);
@@ -1561,6 +1586,7 @@ module tb_gv_msm;
           reg_read(REG_CNT_ECC_UNCORR, d[0]);
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
+          if (drops_due != 0) mismatch($sformatf("%0d landings were never hidden", drops_due));
           sched_events_check();
           finish_test("");
           break;
@@ -1617,6 +1643,61 @@ module tb_gv_msm;
         pass_upset = 1'b1;
         $display("UPSET job=%0d pass=%0d cycle=%0d adder metadata row=%0d bit=%0d", current_seq,
                  job_pass, cycle, row, upset_bit[k]);
+      end
+    end
+  end
+`endif
+
+  // LOST LANDINGS
+  // +drop_landing=SEQ,PASS,NTH[/SEQ,PASS,NTH ..] hides the NTH bucket landing of pass PASS of job
+  // SEQ from the scheduler, as a result sent to the wrong bucket would, so that the pass never
+  // ends. PASS counts every pass start of the job, retries and timed-out passes included.
+`ifndef GV_NETLIST
+  always @(posedge clk) begin
+    if (!rst_n || current_seq != start_seq) begin
+      start_seq = current_seq;
+      passes_started = 0;
+    end
+    if (rst_n && u_harness.dut.pass_start) passes_started++;
+  end
+
+  initial begin : drop_landing_engine
+    string spec, piece;
+    int drop_seq[$], drop_pass[$], drop_nth[$];
+    int fields[3];
+    int read, start, count;
+
+    if ($value$plusargs("drop_landing=%s", spec)) begin
+      start = 0;
+      for (int i = 0; i <= spec.len(); i++) begin
+        if (i == spec.len() || spec[i] == "/") begin
+          piece = spec.substr(start, i - 1);
+          read  = $sscanf(piece, "%d,%d,%d", fields[0], fields[1], fields[2]);
+          if (read != 3 || fields[1] < 0 || fields[2] < 1)
+            finish_test($sformatf("bad +drop_landing=%s", spec));
+          drop_seq.push_back(fields[0]);
+          drop_pass.push_back(fields[1]);
+          drop_nth.push_back(fields[2]);
+          start = i + 1;
+        end
+      end
+      drops_due = drop_seq.size();
+      foreach (drop_seq[k]) begin
+        count = 0;
+        forever begin
+          @(negedge clk);
+          if (current_seq != drop_seq[k] || passes_started - 1 != drop_pass[k]) count = 0;
+          else if (u_harness.dut.landed_valid) count++;
+          if (count == drop_nth[k]) break;
+        end
+        job_upset[current_seq] = 1'b1;
+        pass_upset = 1'b1;
+        $display("UPSET job=%0d pass=%0d cycle=%0d landing of bucket %0d hidden from the scheduler",
+                 current_seq, drop_pass[k], cycle, u_harness.dut.landed_bucket);
+        force u_harness.dut.u_sched.landed_valid_i = 1'b0;
+        @(posedge clk);
+        #0 release u_harness.dut.u_sched.landed_valid_i;
+        drops_due--;
       end
     end
   end
