@@ -307,7 +307,7 @@ module tb_gv_msm;
   int job_pass = -1;  // passes of the running job so far, retries included, minus one
   int start_seq = -1;
   int passes_started = 0;  // pass starts of the running job, timed-out passes included
-  int drops_due = 0;  // landings still to hide
+  int drops_due = 0;  // responses still to hide
   bit arrays_read[int];
   bit job_upset[int];  // an upset was applied during the job
   longint unsigned dring_base, cring_base;
@@ -1586,7 +1586,7 @@ module tb_gv_msm;
           reg_read(REG_CNT_ECC_UNCORR, d[0]);
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
-          if (drops_due != 0) mismatch($sformatf("%0d landings were never hidden", drops_due));
+          if (drops_due != 0) mismatch($sformatf("%0d responses were never hidden", drops_due));
           sched_events_check();
           finish_test("");
           break;
@@ -1648,10 +1648,15 @@ module tb_gv_msm;
   end
 `endif
 
-  // LOST LANDINGS
-  // +drop_landing=SEQ,PASS,NTH[/SEQ,PASS,NTH ..] hides the NTH bucket landing of pass PASS of job
-  // SEQ from the scheduler, as a result sent to the wrong bucket would, so that the pass never
-  // ends. PASS counts every pass start of the job, retries and timed-out passes included.
+  // LOST RESPONSES
+  // +drop=KIND,SEQ,PASS,NTH[/KIND,SEQ,PASS,NTH ..] hides one response in pass PASS of job SEQ, as
+  // a result sent to the wrong bucket or context would, so that the pass never ends. KIND 0 hides
+  // the NTH bucket landing from the scheduler, and KIND 1 the NTH bucket read of the reduction from
+  // its segment chain. PASS counts every pass start of the job, retries and timed-out passes
+  // included.
+  localparam int DROP_LANDING = 0;
+  localparam int DROP_REDUCE_READ = 1;
+
 `ifndef GV_NETLIST
   always @(posedge clk) begin
     if (!rst_n || current_seq != start_seq) begin
@@ -1661,23 +1666,26 @@ module tb_gv_msm;
     if (rst_n && u_harness.dut.pass_start) passes_started++;
   end
 
-  initial begin : drop_landing_engine
+  initial begin : drop_engine
     string spec, piece;
-    int drop_seq[$], drop_pass[$], drop_nth[$];
-    int fields[3];
+    int drop_kind[$], drop_seq[$], drop_pass[$], drop_nth[$];
+    int fields[4];
     int read, start, count;
+    bit seen;
 
-    if ($value$plusargs("drop_landing=%s", spec)) begin
+    if ($value$plusargs("drop=%s", spec)) begin
       start = 0;
       for (int i = 0; i <= spec.len(); i++) begin
         if (i == spec.len() || spec[i] == "/") begin
           piece = spec.substr(start, i - 1);
-          read  = $sscanf(piece, "%d,%d,%d", fields[0], fields[1], fields[2]);
-          if (read != 3 || fields[1] < 0 || fields[2] < 1)
-            finish_test($sformatf("bad +drop_landing=%s", spec));
-          drop_seq.push_back(fields[0]);
-          drop_pass.push_back(fields[1]);
-          drop_nth.push_back(fields[2]);
+          read  = $sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]);
+          if (read != 4 || !(fields[0] inside {DROP_LANDING, DROP_REDUCE_READ}) || fields[2] < 0 ||
+              fields[3] < 1)
+            finish_test($sformatf("bad +drop=%s", spec));
+          drop_kind.push_back(fields[0]);
+          drop_seq.push_back(fields[1]);
+          drop_pass.push_back(fields[2]);
+          drop_nth.push_back(fields[3]);
           start = i + 1;
         end
       end
@@ -1686,17 +1694,27 @@ module tb_gv_msm;
         count = 0;
         forever begin
           @(negedge clk);
+          if (drop_kind[k] == DROP_LANDING) seen = u_harness.dut.landed_valid;
+          else seen = u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i;
           if (current_seq != drop_seq[k] || passes_started - 1 != drop_pass[k]) count = 0;
-          else if (u_harness.dut.landed_valid) count++;
+          else if (seen) count++;
           if (count == drop_nth[k]) break;
         end
         job_upset[current_seq] = 1'b1;
         pass_upset = 1'b1;
-        $display("UPSET job=%0d pass=%0d cycle=%0d landing of bucket %0d hidden from the scheduler",
-                 current_seq, drop_pass[k], cycle, u_harness.dut.landed_bucket);
-        force u_harness.dut.u_sched.landed_valid_i = 1'b0;
-        @(posedge clk);
-        #0 release u_harness.dut.u_sched.landed_valid_i;
+        if (drop_kind[k] == DROP_LANDING) begin
+          $display("UPSET job=%0d pass=%0d cycle=%0d landing of bucket %0d hidden from the scheduler",
+                   current_seq, drop_pass[k], cycle, u_harness.dut.landed_bucket);
+          force u_harness.dut.u_sched.landed_valid_i = 1'b0;
+          @(posedge clk);
+          #0 release u_harness.dut.u_sched.landed_valid_i;
+        end else begin
+          $display("UPSET job=%0d pass=%0d cycle=%0d bucket read %0d hidden from the reduction",
+                   current_seq, drop_pass[k], cycle, drop_nth[k]);
+          force u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i = 1'b0;
+          @(posedge clk);
+          #0 release u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i;
+        end
         drops_due--;
       end
     end
