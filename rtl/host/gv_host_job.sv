@@ -134,7 +134,7 @@ module gv_host_job
   logic check_curve_q, total_init_q, convert_q, retry_q, restore_q;
   logic [RETRY_BITS-1:0] retries_q;
   logic abort_q, pass_start_q, flush_q;
-  logic timed_out_q, timeout_in_run_q;  // stop that returns to PASS_WAIT
+  logic rerun_q, timeout_in_run_q;  // stop that returns to PASS_WAIT for a retry
 
   assign window_next = window_q - 1'b1;
 
@@ -194,7 +194,7 @@ module gv_host_job
       abort_q <= 1'b0;
       pass_start_q <= 1'b0;
       flush_q <= 1'b0;
-      timed_out_q <= 1'b0;
+      rerun_q <= 1'b0;
       timeout_in_run_q <= 1'b0;
       status_q <= ST_OK;
       reason_q <= RSN_NONE;
@@ -274,7 +274,7 @@ module gv_host_job
           convert_q <= (top_window_q == first_window);
           retry_q <= 1'b0;
           restore_q <= 1'b0;
-          timed_out_q <= 1'b0;
+          rerun_q <= 1'b0;
           if (desc_error_q) begin
             status_q <= ST_DESC_ERROR;
             state_q  <= JOB_RECORD_REQ;
@@ -324,8 +324,8 @@ module gv_host_job
             if (retry_q) begin
               status_q <= ST_PERM_FAULT;
             end else begin
-              timed_out_q <= 1'b1;
-              retries_q   <= retries_q + 1'b1;
+              rerun_q <= 1'b1;
+              retries_q <= retries_q + 1'b1;
               retry_evt_q <= 1'b1;
             end
           end
@@ -359,11 +359,16 @@ module gv_host_job
                 end else begin
                   // A retried first pass checks the curve again, because a
                   // landing parity error leaves later elements unchecked.
+                  // The units are flushed before the retry, because a result
+                  // sent to the wrong slot context leaves the adder's free
+                  // list wrong even when the pass ends.
                   retry_q <= 1'b1;
                   restore_q <= 1'b1;
                   retries_q <= retries_q + 1'b1;
                   retry_evt_q <= 1'b1;
-                  state_q <= JOB_PASS_WAIT;
+                  rerun_q <= 1'b1;
+                  timeout_in_run_q <= 1'b0;
+                  state_q <= JOB_DRAIN;
                 end
               end
               default: begin
@@ -381,8 +386,8 @@ module gv_host_job
             if (retry_q) begin
               status_q <= ST_PERM_FAULT;
             end else begin
-              timed_out_q <= 1'b1;
-              retries_q   <= retries_q + 1'b1;
+              rerun_q <= 1'b1;
+              retries_q <= retries_q + 1'b1;
               retry_evt_q <= 1'b1;
             end
           end
@@ -396,17 +401,17 @@ module gv_host_job
           end
         end
 
-        // The reduction holds total_changed_i through the flush. A pass that
-        // had begun to change the total reruns from the checkpoint, and one
-        // stopped before that keeps the total it started with.
+        // The reduction holds total_changed_i through the flush. A timed-out
+        // pass that had begun to change the total reruns from the checkpoint,
+        // and one stopped before that keeps the total it started with.
         JOB_FLUSH: begin
           if (units_idle_i) begin
             flush_q <= 1'b0;
-            if (timed_out_q) begin
-              timed_out_q <= 1'b0;
-              retry_q <= 1'b1;
+            if (rerun_q) begin
+              rerun_q   <= 1'b0;
+              retry_q   <= 1'b1;
               restore_q <= restore_q || (timeout_in_run_q && total_changed_i);
-              state_q <= JOB_PASS_WAIT;
+              state_q   <= JOB_PASS_WAIT;
             end else begin
               state_q <= JOB_RECORD_REQ;
             end
@@ -526,11 +531,12 @@ module gv_host_job
   `GV_ASSERT(head_in_ring, busy_o |-> ((head_q & ~active_mask_q) == '0))
   `GV_ASSERT(timeout_in_pass, timeout_o |-> ($past(state_q) inside {JOB_PASS_WAIT, JOB_PASS_RUN}))
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
-  `GV_ASSERT(timed_out_in_stop, timed_out_q |-> (state_q inside {JOB_DRAIN, JOB_FLUSH}))
-  `GV_ASSERT(timed_out_first_attempt, timed_out_q |-> (!retry_q && (status_q == ST_OK)))
+  `GV_ASSERT(rerun_in_stop, rerun_q |-> (state_q inside {JOB_DRAIN, JOB_FLUSH}))
+  `GV_ASSERT(rerun_ok, rerun_q |-> (status_q == ST_OK))
+  `GV_ASSERT(rerun_after_failure, $rose(rerun_q) |-> (retry_q || timeout_o))
   `GV_ASSERT(
-      timed_out_returns,
-      (timed_out_q && (state_q == JOB_FLUSH) && units_idle_i) |=> ((state_q == JOB_PASS_WAIT) && retry_q))
+      rerun_returns,
+      (rerun_q && (state_q == JOB_FLUSH) && units_idle_i) |=> ((state_q == JOB_PASS_WAIT) && retry_q))
   `GV_ASSERT(restore_only_with_retry, pass_cfg_o.restore |-> pass_cfg_o.retry)
   `GV_ASSERT_KNOWN(state_known, state_q)
 
