@@ -1651,11 +1651,15 @@ module tb_gv_msm;
   // LOST RESPONSES
   // +drop=KIND,SEQ,PASS,NTH[/KIND,SEQ,PASS,NTH ..] hides one response in pass PASS of job SEQ, as
   // a result sent to the wrong bucket or context would, so that the pass never ends. KIND 0 hides
-  // the NTH bucket landing from the scheduler, and KIND 1 the NTH bucket read of the reduction from
-  // its segment chain. PASS counts every pass start of the job, retries and timed-out passes
-  // included.
+  // the NTH bucket landing from the scheduler, KIND 1 the NTH bucket read of the reduction from
+  // its segment chain, and KIND 2 sends the NTH multiplier result of the adder to the context
+  // next to its own by flipping the low context bit of its tag. PASS counts every pass start of
+  // the job, retries and timed-out passes included.
   localparam int DROP_LANDING = 0;
   localparam int DROP_REDUCE_READ = 1;
+  localparam int DROP_ADDER_TAG = 2;
+  localparam int ADDER_CTX_BIT = 1;  // above the tag's parity bit
+  logic [FMUL_TAG_BITS-1:0] tag_forced;
 
 `ifndef GV_NETLIST
   always @(posedge clk) begin
@@ -1679,8 +1683,8 @@ module tb_gv_msm;
         if (i == spec.len() || spec[i] == "/") begin
           piece = spec.substr(start, i - 1);
           read  = $sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]);
-          if (read != 4 || !(fields[0] inside {DROP_LANDING, DROP_REDUCE_READ}) || fields[2] < 0 ||
-              fields[3] < 1)
+          if (read != 4 || !(fields[0] inside {DROP_LANDING, DROP_REDUCE_READ, DROP_ADDER_TAG}) ||
+              fields[2] < 0 || fields[3] < 1)
             finish_test($sformatf("bad +drop=%s", spec));
           drop_kind.push_back(fields[0]);
           drop_seq.push_back(fields[1]);
@@ -1694,8 +1698,11 @@ module tb_gv_msm;
         count = 0;
         forever begin
           @(negedge clk);
-          if (drop_kind[k] == DROP_LANDING) seen = u_harness.dut.landed_valid;
-          else seen = u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i;
+          case (drop_kind[k])
+            DROP_LANDING: seen = u_harness.dut.landed_valid;
+            DROP_REDUCE_READ: seen = u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i;
+            default: seen = u_harness.dut.u_padd.mul_res_valid_i;
+          endcase
           if (current_seq != drop_seq[k] || passes_started - 1 != drop_pass[k]) count = 0;
           else if (seen) count++;
           if (count == drop_nth[k]) break;
@@ -1708,12 +1715,23 @@ module tb_gv_msm;
           force u_harness.dut.u_sched.landed_valid_i = 1'b0;
           @(posedge clk);
           #0 release u_harness.dut.u_sched.landed_valid_i;
-        end else begin
+        end else if (drop_kind[k] == DROP_REDUCE_READ) begin
           $display("UPSET job=%0d pass=%0d cycle=%0d bucket read %0d hidden from the reduction",
                    current_seq, drop_pass[k], cycle, drop_nth[k]);
           force u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i = 1'b0;
           @(posedge clk);
           #0 release u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i;
+        end else begin
+          // The adder's own tag checks would stop the run, so they are held off as for an upset.
+          if (!checks_held) $assertoff(0, u_harness.dut);
+          checks_held = 1'b1;
+          tag_forced = u_harness.dut.u_padd.mul_res_tag_i;
+          tag_forced[ADDER_CTX_BIT] = ~tag_forced[ADDER_CTX_BIT];
+          $display("UPSET job=%0d pass=%0d cycle=%0d adder result %0d sent to another context",
+                   current_seq, drop_pass[k], cycle, drop_nth[k]);
+          force u_harness.dut.u_padd.mul_res_tag_i = tag_forced;
+          @(posedge clk);
+          #0 release u_harness.dut.u_padd.mul_res_tag_i;
         end
         drops_due--;
       end
