@@ -103,8 +103,8 @@ Pass control
        a pass start clears it, so a flush leaves it for the host to read
 
 The job controller in ``gv_host`` runs one pass per window from the top
-window down. A failed window is run again with ``pass_cfg.retry`` and
-``pass_cfg.restore`` set. ``retry`` marks the window's second attempt, whose
+window down. A failed window is flushed and run again with ``pass_cfg.retry``
+and ``pass_cfg.restore`` set. ``retry`` marks the window's second attempt, whose
 failure ends the job with ``PERM_FAULT``. ``restore`` makes the join thread
 of the reduction copy the checkpoint to the total before the Horner step,
 where a pass without it copies the total to the checkpoint. Both are clear at
@@ -112,7 +112,7 @@ the start of a job and after an accepted window.
 
 A pass time-out stops the pass through the same drain and flush as an
 abort, and then goes back to wait for the units to go idle instead of
-writing the record. A time-out on a first attempt sets ``retry``. It sets
+writing the record, as a failed window does. A time-out on a first attempt sets ``retry``. It sets
 ``restore`` only when ``total_changed`` was high at the end of the flush,
 and a time-out before a pass leaves ``restore`` as it was. The flag is read
 after the flush, and not at the time-out, because the reduction runs on
