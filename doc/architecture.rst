@@ -111,16 +111,17 @@ where a pass without it copies the total to the checkpoint. Both are clear at
 the start of a job and after an accepted window.
 
 A pass time-out stops the pass through the same drain and flush as an
-abort, and then goes back to wait for the units to go idle instead of
-writing the record, as a failed window does. A time-out on a first attempt sets ``retry``. It sets
-``restore`` only when ``total_changed`` was high at the end of the flush,
-and a time-out before a pass leaves ``restore`` as it was. The flag is read
-after the flush, and not at the time-out, because the reduction runs on
-through the drain. ``total_changed`` rises in a restore pass with the copy,
-and in any other pass with the Horner step. The join thread enters the
-Horner step only once every result of its copy has been written back,
-because a flush drops results still in flight, and a copy cut short that way
-would leave a torn checkpoint behind a raised flag.
+abort, and then goes back to wait for the units to go idle, as a failed
+window does, instead of writing the record. A time-out on a first attempt
+sets ``retry``. It sets ``restore`` only when ``total_changed`` is high at
+the end of the flush, and a time-out before a pass leaves ``restore`` as it
+was. The host reads ``total_changed`` after the flush and not at the
+time-out, because the reduction runs on through the drain. ``total_changed``
+rises in a restore pass with the copy, and in any other pass with the Horner
+step. The join thread enters the Horner step only once every result of its
+copy has been written back, because a flush drops results still in flight,
+and a copy cut short that way would leave a torn checkpoint behind a raised
+flag.
 
 Reads
 -----
