@@ -110,6 +110,7 @@ module gv_host_regs
   localparam int RING_LOG2_MAX = 16;
   localparam reg_data_t SCRUB_INTERVAL_RESET = 32'h0000_0400;
   localparam reg_data_t PASS_TIMEOUT_RESET = 32'h0010_0000;
+  localparam reg_data_t PASS_TIMEOUT_MIN = 32'h0001_0000;
 
   // IRQ BITS
   localparam int IRQ_DONE = 0;
@@ -233,7 +234,7 @@ module gv_host_regs
   logic irq_q;
   reg_data_t ctrl_write, dring_lo_write, dring_hi_write, cring_lo_write, cring_hi_write;
   reg_data_t log2_write, tail_write, irq_enable_write, scrub_ctrl_write, scrub_interval_write;
-  reg_data_t pass_timeout_write;
+  reg_data_t pass_timeout_merged, pass_timeout_write;
 
   for (genvar i = 0; i < RING_BITS; i++) begin : g_ring_mask
     assign ring_mask[i] = (ring_log2_q > RING_LOG2_BITS'(i));
@@ -249,7 +250,13 @@ module gv_host_regs
   assign irq_enable_write = merge({28'd0, irq_enable_q}, byte_mask, write_bits);
   assign scrub_ctrl_write = merge({31'd0, scrub_enable_q}, byte_mask, write_bits);
   assign scrub_interval_write = merge(scrub_interval_q, byte_mask, write_bits);
-  assign pass_timeout_write = merge(pass_timeout_q, byte_mask, write_bits);
+  assign pass_timeout_merged = merge(pass_timeout_q, byte_mask, write_bits);
+
+  // A nonzero time-out below the floor is raised to it, because a live pass
+  // can go this long without a product or a read beat.
+  assign pass_timeout_write = ((pass_timeout_merged != '0) &&
+                               (pass_timeout_merged < PASS_TIMEOUT_MIN)) ?
+      PASS_TIMEOUT_MIN : pass_timeout_merged;
 
   assign irq_set[IRQ_DONE] = done_ok_i;
   assign irq_set[IRQ_ERROR] = done_error_i;
@@ -477,6 +484,8 @@ module gv_host_regs
   `GV_ASSERT(axil_b_cause, $rose(s_axil_bvalid_o) |-> $past(write_fire))
   `GV_ASSERT(axil_r_once, s_axil_rvalid_o && s_axil_rready_i |=> !s_axil_rvalid_o)
   `GV_ASSERT(axil_r_cause, $rose(s_axil_rvalid_o) |-> $past(read_fire))
+  `GV_ASSERT(pass_timeout_floor,
+            (pass_timeout_q == '0) || (pass_timeout_q >= PASS_TIMEOUT_MIN))
   `GV_ASSERT(ring_log2_range, ring_log2_q <= RING_LOG2_BITS'(RING_LOG2_MAX))
   `GV_ASSERT(tail_in_ring, $stable(ring_log2_q) |-> ((ring_tail_q & ~ring_mask) == '0))
 
