@@ -269,6 +269,9 @@ module gv_msm
       .result_y_i         (result_y),
       .result_inf_i       (result_inf),
       .total_changed_i    (total_changed),
+      .sched_fail_i       (sched_fail),
+      .finv_fail_i        (finv_fail),
+      .padd_fail_i        (padd_fail),
       .stat_evt_i         (stat_evt),
       .scrub_enable_o     (scrub_enable),
       .scrub_interval_o   (scrub_interval)

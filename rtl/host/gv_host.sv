@@ -100,6 +100,11 @@ module gv_host
     input logic                         result_inf_i,
     input logic                         total_changed_i,
 
+    // UNIT FAILURES
+    input logic sched_fail_i,
+    input logic finv_fail_i,
+    input logic padd_fail_i,
+
     // COUNTERS AND SCRUBBING
     input  stat_evt_t        stat_evt_i,
     output logic             scrub_enable_o,
@@ -130,11 +135,16 @@ module gv_host
   logic [AXI_ADDR_BITS-1:0] record_addr;
   logic [RECORD_BITS-1:0] record_data;
   axi_resp_e record_resp;
-  logic units_idle;
+  logic units_idle, unit_fail_q;
 
   assign units_idle = ingest_idle_i && recode_idle_i && sched_idle_i && fmul_idle_i &&
       finv_idle_i && padd_idle_i && reduce_idle_i;
   assign progress = stat_evt_i.mul_slot || ing_rd_beat_valid_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) unit_fail_q <= 1'b0;
+    else unit_fail_q <= sched_fail_i || finv_fail_i || padd_fail_i;
+  end
 
   // REGISTER BLOCK
   gv_host_regs #(
@@ -213,6 +223,7 @@ module gv_host
       .pass_timeout_i   (pass_timeout),
       .progress_i       (progress),
       .total_changed_i  (total_changed_i),
+      .unit_fail_i      (unit_fail_q),
       .pass_start_o     (pass_start_o),
       .pass_cfg_o       (pass_cfg_o),
       .flush_o          (flush_o),

@@ -37,6 +37,7 @@ module gv_host_job
     input  logic      [31:0] pass_timeout_i,
     input  logic             progress_i,
     input  logic             total_changed_i,
+    input  logic             unit_fail_i,
 
     // DESCRIPTOR READS
     output logic     desc_req_valid_o,
@@ -134,7 +135,8 @@ module gv_host_job
   logic check_curve_q, total_init_q, convert_q, retry_q, restore_q;
   logic [RETRY_BITS-1:0] retries_q;
   logic abort_q, pass_start_q, flush_q;
-  logic rerun_q, timeout_in_run_q;  // stop that returns to PASS_WAIT for a retry
+  logic rerun_q, run_stop_q;  // stop that returns to PASS_WAIT for a retry
+  logic preflush_q, unclean_q;  // flush before the first pass, left busy by a flush time-out
 
   assign window_next = window_q - 1'b1;
 
@@ -147,23 +149,25 @@ module gv_host_job
   logic result_inf_q;
 
   // PASS TIME-OUT
-  // The count restarts on every move between PASS_WAIT and PASS_RUN, and the
-  // first cycle in the new state never times out, so that a count left from
-  // the other state cannot end it.
+  // The count restarts on every move between PASS_WAIT, PASS_RUN and FLUSH,
+  // and the first cycle in the new state never times out, so that a count
+  // left from the other state cannot end it. A flush counts every cycle,
+  // because products still leave the multiplier while it runs.
+  job_state_e stall_state_q;
   logic [31:0] stall_q;
-  logic stall_run_q, stalling, timeout_fire;
+  logic stalling, timeout_fire;
 
-  assign stalling = (state_q inside {JOB_PASS_WAIT, JOB_PASS_RUN}) &&
-      ((state_q == JOB_PASS_RUN) == stall_run_q);
+  assign stalling = (state_q inside {JOB_PASS_WAIT, JOB_PASS_RUN, JOB_FLUSH}) &&
+      (state_q == stall_state_q);
   assign timeout_fire = stalling && (pass_timeout_i != '0) && (stall_q >= pass_timeout_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_q <= '0;
-      stall_run_q <= 1'b0;
+      stall_state_q <= JOB_IDLE;
     end else begin
-      stall_run_q <= (state_q == JOB_PASS_RUN);
-      if (!stalling || progress_i) stall_q <= '0;
+      stall_state_q <= state_q;
+      if (!stalling || (progress_i && (state_q != JOB_FLUSH))) stall_q <= '0;
       else if (stall_q != '1) stall_q <= stall_q + 1'b1;
     end
   end
@@ -195,7 +199,9 @@ module gv_host_job
       pass_start_q <= 1'b0;
       flush_q <= 1'b0;
       rerun_q <= 1'b0;
-      timeout_in_run_q <= 1'b0;
+      run_stop_q <= 1'b0;
+      preflush_q <= 1'b0;
+      unclean_q <= 1'b0;
       status_q <= ST_OK;
       reason_q <= RSN_NONE;
       index_q <= '0;
@@ -275,6 +281,7 @@ module gv_host_job
           retry_q <= 1'b0;
           restore_q <= 1'b0;
           rerun_q <= 1'b0;
+          preflush_q <= 1'b0;
           if (desc_error_q) begin
             status_q <= ST_DESC_ERROR;
             state_q  <= JOB_RECORD_REQ;
@@ -299,6 +306,9 @@ module gv_host_job
           end else if (abort_q) begin
             status_q <= ST_ABORTED;
             state_q  <= JOB_DRAIN;
+          end else if (unclean_q) begin
+            preflush_q <= 1'b1;
+            state_q <= JOB_DRAIN;
           end else begin
             state_q <= JOB_PASS_WAIT;
           end
@@ -311,6 +321,10 @@ module gv_host_job
             reason_q <= bad_reason_i;
             index_q  <= bad_index_i;
             state_q  <= JOB_DRAIN;
+          end else if (timeout_fire && retry_q && !units_idle_i) begin
+            timeout_evt_q <= 1'b1;
+            status_q <= ST_PERM_FAULT;
+            state_q <= JOB_DRAIN;
           end else if (abort_q) begin
             status_q <= ST_ABORTED;
             state_q  <= JOB_DRAIN;
@@ -319,15 +333,11 @@ module gv_host_job
             state_q <= JOB_PASS_RUN;
           end else if (timeout_fire) begin
             timeout_evt_q <= 1'b1;
-            timeout_in_run_q <= 1'b0;
+            rerun_q <= 1'b1;
+            run_stop_q <= 1'b0;
+            retries_q <= retries_q + 1'b1;
+            retry_evt_q <= 1'b1;
             state_q <= JOB_DRAIN;
-            if (retry_q) begin
-              status_q <= ST_PERM_FAULT;
-            end else begin
-              rerun_q <= 1'b1;
-              retries_q <= retries_q + 1'b1;
-              retry_evt_q <= 1'b1;
-            end
           end
         end
 
@@ -367,7 +377,7 @@ module gv_host_job
                   retries_q <= retries_q + 1'b1;
                   retry_evt_q <= 1'b1;
                   rerun_q <= 1'b1;
-                  timeout_in_run_q <= 1'b0;
+                  run_stop_q <= 1'b0;
                   state_q <= JOB_DRAIN;
                 end
               end
@@ -376,20 +386,32 @@ module gv_host_job
                 state_q  <= JOB_DRAIN;
               end
             endcase
-          end else if (abort_q) begin
-            status_q <= ST_ABORTED;
-            state_q  <= JOB_DRAIN;
-          end else if (timeout_fire) begin
-            timeout_evt_q <= 1'b1;
-            timeout_in_run_q <= 1'b1;
+          end else if (unit_fail_i) begin
+            // A wrong handle, batch or slot can keep the pass from ending, so
+            // a failure seen by a unit stops it at once.
             state_q <= JOB_DRAIN;
             if (retry_q) begin
               status_q <= ST_PERM_FAULT;
             end else begin
               rerun_q <= 1'b1;
+              run_stop_q <= 1'b1;
               retries_q <= retries_q + 1'b1;
               retry_evt_q <= 1'b1;
             end
+          end else if (timeout_fire && retry_q) begin
+            timeout_evt_q <= 1'b1;
+            status_q <= ST_PERM_FAULT;
+            state_q <= JOB_DRAIN;
+          end else if (abort_q) begin
+            status_q <= ST_ABORTED;
+            state_q  <= JOB_DRAIN;
+          end else if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            rerun_q <= 1'b1;
+            run_stop_q <= 1'b1;
+            retries_q <= retries_q + 1'b1;
+            retry_evt_q <= 1'b1;
+            state_q <= JOB_DRAIN;
           end
         end
 
@@ -401,20 +423,35 @@ module gv_host_job
           end
         end
 
-        // The reduction holds total_changed_i through the flush. A timed-out
-        // pass that had begun to change the total reruns from the checkpoint,
-        // and one stopped before that keeps the total it started with.
+        // The reduction holds total_changed_i through the flush. A pass
+        // stopped after it had begun to change the total reruns from the
+        // checkpoint, and one stopped before that keeps the total it started
+        // with.
         JOB_FLUSH: begin
           if (units_idle_i) begin
             flush_q <= 1'b0;
+            unclean_q <= 1'b0;
             if (rerun_q) begin
               rerun_q   <= 1'b0;
               retry_q   <= 1'b1;
-              restore_q <= restore_q || (timeout_in_run_q && total_changed_i);
+              restore_q <= restore_q || (run_stop_q && total_changed_i);
               state_q   <= JOB_PASS_WAIT;
+            end else if (preflush_q) begin
+              preflush_q <= 1'b0;
+              state_q <= JOB_PASS_WAIT;
             end else begin
               state_q <= JOB_RECORD_REQ;
             end
+          end else if (timeout_fire) begin
+            // The units keep their state, so the next job flushes again
+            // before its first pass.
+            flush_q <= 1'b0;
+            unclean_q <= 1'b1;
+            rerun_q <= 1'b0;
+            preflush_q <= 1'b0;
+            timeout_evt_q <= 1'b1;
+            status_q <= ST_PERM_FAULT;
+            state_q <= JOB_RECORD_REQ;
           end
         end
 
@@ -529,11 +566,21 @@ module gv_host_job
       window_in_range,
       (state_q == JOB_PASS_RUN) |-> ((window_q < WINDOW_IDX_BITS'(NW)) && (window_q >= first_window)))
   `GV_ASSERT(head_in_ring, busy_o |-> ((head_q & ~active_mask_q) == '0))
-  `GV_ASSERT(timeout_in_pass, timeout_o |-> ($past(state_q) inside {JOB_PASS_WAIT, JOB_PASS_RUN}))
+  `GV_ASSERT(timeout_in_pass,
+            timeout_o |-> ($past(state_q) inside {JOB_PASS_WAIT, JOB_PASS_RUN, JOB_FLUSH}))
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
+  `GV_ASSERT(flush_timeout_faults,
+             ($past(state_q) == JOB_FLUSH && timeout_o) |-> ((state_q == JOB_RECORD_REQ) &&
+                                                            (status_q == ST_PERM_FAULT)))
   `GV_ASSERT(rerun_in_stop, rerun_q |-> (state_q inside {JOB_DRAIN, JOB_FLUSH}))
   `GV_ASSERT(rerun_ok, rerun_q |-> (status_q == ST_OK))
-  `GV_ASSERT(rerun_after_failure, $rose(rerun_q) |-> (retry_q || timeout_o))
+  `GV_ASSERT(rerun_after_failure,
+             $rose(rerun_q) |-> (retry_q || timeout_o || $past(unit_fail_i)))
+  `GV_ASSERT(rerun_once, $rose(rerun_q) |-> !$past(retry_q))
+  `GV_ASSERT(preflush_alone, preflush_q |-> (!rerun_q && (state_q inside {JOB_DRAIN, JOB_FLUSH})))
+  `GV_ASSERT(stop_on_retry_faults,
+             ($past(state_q) == JOB_PASS_RUN && $past(retry_q) && $past(unit_fail_i) &&
+              !$past(bad_valid_i) && !$past(win_done_i)) |-> (status_q == ST_PERM_FAULT))
   `GV_ASSERT(
       rerun_returns,
       (rerun_q && (state_q == JOB_FLUSH) && units_idle_i) |=> ((state_q == JOB_PASS_WAIT) && retry_q))
