@@ -234,7 +234,7 @@ module gv_host_job
           // The halt reaches halted_i a cycle after the job ends, so the job's
           // own fault pulses also hold the fetch.
           if (enable_i && !halted_i && !pfault_q && !werr_q &&
-              ((head_q & ring_mask_i) != ring_tail_i)) begin
+              ((head_q & ring_mask_i) != (ring_tail_i & ring_mask_i))) begin
             state_q <= JOB_DESC_ADDR;
           end
         end

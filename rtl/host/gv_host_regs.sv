@@ -319,7 +319,7 @@ module gv_host_regs
   assign dring_base_o = {dring_hi_q, dring_lo_q, 6'd0};
   assign cring_base_o = {cring_hi_q, cring_lo_q, 7'd0};
   assign ring_mask_o = ring_mask;
-  assign ring_tail_o = ring_tail_q;
+  assign ring_tail_o = ring_tail_q & ring_mask;
   assign scrub_enable_o = scrub_enable_q;
   assign scrub_interval_o = scrub_interval_q;
   assign pass_timeout_o = pass_timeout_q;
@@ -411,7 +411,7 @@ module gv_host_regs
       REG_CRING_BASE_HI: read_value = cring_hi_q;
       REG_RING_LOG2: read_value = {27'd0, ring_log2_q};
       REG_RING_HEAD: read_value = {16'd0, ring_head_i};
-      REG_RING_TAIL: read_value = {16'd0, ring_tail_q};
+      REG_RING_TAIL: read_value = {16'd0, ring_tail_q & ring_mask};
       REG_IRQ_STATUS: read_value = {28'd0, irq_status_q};
       REG_IRQ_ENABLE: read_value = {28'd0, irq_enable_q};
       REG_SCRUB_CTRL: read_value = {31'd0, scrub_enable_q};
