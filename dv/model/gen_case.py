@@ -7,6 +7,9 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
 
   cfg FE CB PB C NW NB BATCH            build, checked against the compiled top (decimal)
   watchdog CYCLES                       cycle limit of the whole run (decimal)
+  timeout CYCLES                        PASS_TIMEOUT written before every later phase, from the
+                                        pass_timeout of the case or of a phase (decimal); without it
+                                        the reset value stays
   mem LATENCY BP_PERCENT REORDER SEED   memory model behaviour (decimal)
   memerr LO HI RESP                     beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR); a case
                                         with a job that maps its arrays gets DECERR lines for every
@@ -59,8 +62,6 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before the phase's
                                         first job is posted
   count NAME MIN MAX                    counter change over the phase, MAX -1 for none (decimal)
-  timeout VALUE                         PASS_TIMEOUT written before the phase's first job is posted
-                                        (decimal)
   stall SEQ ADDR NTH CYCLES             read NTH (from 1) of the burst at ADDR, in job SEQ, returns
                                         its data CYCLES later than the latency (NTH and CYCLES
                                         decimal)
@@ -322,6 +323,8 @@ class CaseWriter:
         eng, case = self.eng, self.case
         self.emit("cfg", eng.fe, eng.cb, eng.pb, eng.c, eng.nw, eng.nb, eng.batch_max)
         self.emit("watchdog", case.get("watchdog_cycles", 2_000_000))
+        if "pass_timeout" in case:
+            self.emit("timeout", case["pass_timeout"])
         for name in case.get("sched_events", []):
             self.emit("event", name)
         mem = case.get("memory", {})

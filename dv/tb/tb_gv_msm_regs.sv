@@ -446,7 +446,8 @@ module tb_gv_msm_regs;
     add_reg("IRQ_ENABLE", 'h044, ACC_RW, 0, 32'hF);
     add_reg("SCRUB_CTRL", 'h050, ACC_RW, 0, 32'h1);
     add_reg("SCRUB_INTERVAL", 'h054, ACC_RW, 32'h400, 32'hFFFF_FFFF);
-    add_reg("PASS_TIMEOUT", 'h058, ACC_RW, 32'h0010_0000, 32'hFFFF_FFFF);
+    add_reg("PASS_TIMEOUT", 'h058, ACC_RW, header("PASS_TIMEOUT_RESET", 32'h0010_0000),
+            32'hFFFF_FFFF);
     add_reg("CNT_ECC_CORR", 'h060, ACC_RO, 0, 0);
     add_reg("CNT_ECC_UNCORR", 'h064, ACC_RO, 0, 0);
     add_reg("CNT_RETRY", 'h068, ACC_RO, 0, 0);
