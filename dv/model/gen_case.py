@@ -484,7 +484,7 @@ class CaseWriter:
             record = eng.encode_record(mm.ST_OK, tag=tag, result=None)
             reads = 0
         elif aborted:
-            record = eng.encode_record(mm.ST_ABORTED, tag=tag)
+            record = eng.encode_record(mm.ST_ABORTED, tag=tag, retries=job.get("retries", 0))
             mask0 = 0xF  # the reason of an aborted job is not specified
         else:
             bad = self.first_bad(count, raw, points, scalars, point_base, scalar_base)
