@@ -830,6 +830,8 @@ module tb_gv_msm;
         accum_cycle = cycle;
         host_event(EV_ACCUM, current_seq, job_pass);
       end
+      // A pass stopped before its accumulation ended is rerun, and the rerun counts as a pass.
+      if (u_harness.dut.flush) pass_read_seen = 1'b0;
 `endif
     end else begin
       pass_read_seen = 1'b0;
@@ -1735,6 +1737,42 @@ module tb_gv_msm;
         end
         drops_due--;
       end
+    end
+  end
+`endif
+
+  // HELD UNIT
+  // +idle_hold=SEQ,PASS,TIMEOUTS holds the multiplier's idle flag low from the window result of
+  // pass PASS of job SEQ until TIMEOUTS pass time-outs have fired, so that the job waits for idle
+  // before its next pass and, with TIMEOUTS above 1, through the flush that follows.
+`ifndef GV_NETLIST
+  initial begin : idle_hold_engine
+    string spec;
+    int fields[3];
+    int seen;
+
+    if ($value$plusargs("idle_hold=%s", spec)) begin
+      if ($sscanf(spec, "%d,%d,%d", fields[0], fields[1], fields[2]) != 3 || fields[1] < 0 ||
+          fields[2] < 1)
+        finish_test($sformatf("bad +idle_hold=%s", spec));
+      forever begin
+        @(negedge clk);
+        if (rst_n && current_seq == fields[0] && passes_started - 1 == fields[1] &&
+            u_harness.dut.win_done)
+          break;
+      end
+      job_upset[current_seq] = 1'b1;
+      $display("UPSET job=%0d pass=%0d cycle=%0d multiplier held busy", current_seq, fields[1],
+               cycle);
+      force u_harness.dut.fmul_idle = 1'b0;
+      seen = 0;
+      while (seen < fields[2]) begin
+        @(negedge clk);
+        if (u_harness.dut.u_host.timeout) seen++;
+      end
+      $display("NOTE job=%0d cycle=%0d multiplier released after %0d time-outs", current_seq,
+               cycle, seen);
+      release u_harness.dut.fmul_idle;
     end
   end
 `endif
