@@ -123,6 +123,20 @@ copy has been written back, because a flush drops results still in flight,
 and a copy cut short that way would leave a torn checkpoint behind a raised
 flag.
 
+The failure flags of the scheduler, the batch inverter and the adder reach
+the job controller as well, registered once in ``gv_host``. One of them in a
+running pass stops it at once through the same drain and flush, with the
+same ``retry`` and ``restore`` rules as a time-out in a running pass, because
+a wrong handle, batch or slot can keep the pass from ending even with the
+time-out off. On a retry, such a stop and a time-out both end the job with
+``PERM_FAULT`` ahead of an abort.
+
+The time-out count also runs in the flush. A flush that does not reach idle
+in time ends the job with ``PERM_FAULT`` and leaves the units as they are.
+The controller then remembers that the engine may be busy, and the next job
+runs a drain and flush of its own between its descriptor checks and its
+first pass.
+
 Reads
 -----
 

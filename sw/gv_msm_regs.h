@@ -63,6 +63,7 @@
 /* Cycles without progress that end a pass, 0 turns the time-out off. */
 #define GV_REG_PASS_TIMEOUT    0x058u
 #define GV_PASS_TIMEOUT_RESET  0x00100000u
+#define GV_PASS_TIMEOUT_MIN    0x00010000u
 
 /* FAULT COUNTERS */
 #define GV_REG_CNT_ECC_CORR    0x060u
