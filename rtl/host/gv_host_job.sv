@@ -429,7 +429,7 @@ module gv_host_job
         // with.
         JOB_FLUSH: begin
           if (units_idle_i) begin
-            flush_q <= 1'b0;
+            flush_q   <= 1'b0;
             unclean_q <= 1'b0;
             if (rerun_q) begin
               rerun_q   <= 1'b0;
@@ -567,24 +567,30 @@ module gv_host_job
       (state_q == JOB_PASS_RUN) |-> ((window_q < WINDOW_IDX_BITS'(NW)) && (window_q >= first_window)))
   `GV_ASSERT(head_in_ring, busy_o |-> ((head_q & ~active_mask_q) == '0))
   `GV_ASSERT(timeout_in_pass,
-            timeout_o |-> ($past(state_q) inside {JOB_PASS_WAIT, JOB_PASS_RUN, JOB_FLUSH}))
+             timeout_o |-> (stall_state_q inside {JOB_PASS_WAIT, JOB_PASS_RUN, JOB_FLUSH}))
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
-  `GV_ASSERT(flush_timeout_faults,
-             ($past(state_q) == JOB_FLUSH && timeout_o) |-> ((state_q == JOB_RECORD_REQ) &&
-                                                            (status_q == ST_PERM_FAULT)))
   `GV_ASSERT(rerun_in_stop, rerun_q |-> (state_q inside {JOB_DRAIN, JOB_FLUSH}))
   `GV_ASSERT(rerun_ok, rerun_q |-> (status_q == ST_OK))
-  `GV_ASSERT(rerun_after_failure,
-             $rose(rerun_q) |-> (retry_q || timeout_o || $past(unit_fail_i)))
+  `GV_ASSERT(rerun_after_failure, $rose(rerun_q) |-> (retry_q || timeout_o || $past(unit_fail_i)))
   `GV_ASSERT(rerun_once, $rose(rerun_q) |-> !$past(retry_q))
   `GV_ASSERT(preflush_alone, preflush_q |-> (!rerun_q && (state_q inside {JOB_DRAIN, JOB_FLUSH})))
-  `GV_ASSERT(stop_on_retry_faults,
-             ($past(state_q) == JOB_PASS_RUN && $past(retry_q) && $past(unit_fail_i) &&
-              !$past(bad_valid_i) && !$past(win_done_i)) |-> (status_q == ST_PERM_FAULT))
   `GV_ASSERT(
       rerun_returns,
       (rerun_q && (state_q == JOB_FLUSH) && units_idle_i) |=> ((state_q == JOB_PASS_WAIT) && retry_q))
   `GV_ASSERT(restore_only_with_retry, pass_cfg_o.restore |-> pass_cfg_o.retry)
   `GV_ASSERT_KNOWN(state_known, state_q)
+
+`ifdef GV_ASSERT_ON
+  // Stops that end the job
+  logic flush_timed_out, retry_stopped;
+
+  assign flush_timed_out = (state_q == JOB_FLUSH) && !units_idle_i && timeout_fire;
+  assign retry_stopped = (state_q == JOB_PASS_RUN) && retry_q && !bad_valid_i && !win_done_i &&
+      (unit_fail_i || timeout_fire);
+
+  `GV_ASSERT(flush_timeout_faults,
+             flush_timed_out |=> ((state_q == JOB_RECORD_REQ) && (status_q == ST_PERM_FAULT)))
+  `GV_ASSERT(retry_stop_faults, retry_stopped |=> (status_q == ST_PERM_FAULT))
+`endif
 
 endmodule

@@ -484,8 +484,7 @@ module gv_host_regs
   `GV_ASSERT(axil_b_cause, $rose(s_axil_bvalid_o) |-> $past(write_fire))
   `GV_ASSERT(axil_r_once, s_axil_rvalid_o && s_axil_rready_i |=> !s_axil_rvalid_o)
   `GV_ASSERT(axil_r_cause, $rose(s_axil_rvalid_o) |-> $past(read_fire))
-  `GV_ASSERT(pass_timeout_floor,
-            (pass_timeout_q == '0) || (pass_timeout_q >= PASS_TIMEOUT_MIN))
+  `GV_ASSERT(pass_timeout_floor, (pass_timeout_q == '0) || (pass_timeout_q >= PASS_TIMEOUT_MIN))
   `GV_ASSERT(ring_log2_range, ring_log2_q <= RING_LOG2_BITS'(RING_LOG2_MAX))
   `GV_ASSERT(tail_in_ring, $stable(ring_log2_q) |-> ((ring_tail_q & ~ring_mask) == '0))
 
