@@ -76,7 +76,6 @@ module tb_axi_mem
   int unsigned stall_cycles[MAX_STALLS];
   int unsigned stall_reads[MAX_STALLS];
   int stall_count = 0;
-  int unsigned stalls_applied = 0;
 
   // TRAFFIC STATE
   burst_t reads[$];
@@ -149,7 +148,6 @@ module tb_axi_mem
       stall_reads[i]++;
       if (stall_reads[i] == stall_nth[i]) begin
         extra += stall_cycles[i];
-        stalls_applied++;
         $display("NOTE memory holds read %0d at %h for %0d more cycles, memory cycle %0d",
                  stall_reads[i], addr, stall_cycles[i], cycle);
       end

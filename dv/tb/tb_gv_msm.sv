@@ -310,7 +310,6 @@ module tb_gv_msm;
   int drops_due = 0;  // responses still to hide
   bit arrays_read[int];
   bit job_upset[int];  // an upset was applied during the job
-  bit job_stalled[int];  // the memory holds back one of its reads
   int job_retries[int];  // retry count of its record, checked whatever the status
   longint unsigned dring_base, cring_base;
   int ring_mask = 0;
@@ -321,8 +320,6 @@ module tb_gv_msm;
   bit pass_read_seen = 1'b0;
   bit in_reduce = 1'b0;
   bit pass_upset = 1'b0;
-  bit pass_stalled = 1'b0;  // the memory held back a read of this pass
-  int pass_array_reads = 0;
   longint unsigned pass_first_read = 0;
   longint unsigned accum_cycle = 0;
   longint unsigned pass_mul_cycles = 0;
@@ -770,49 +767,23 @@ module tb_gv_msm;
 `endif
 
   // PASS MONITOR
-  function automatic void pass_begin();
-    pass_read_seen = 1'b1;
-    pass_first_read = cycle;
-    in_reduce = 1'b0;
-    pass_upset = 1'b0;
-    pass_stalled = 1'b0;
-    pass_array_reads = 0;
-    pass_mul_cycles = 0;
-    job_pass++;
-    u_harness.u_mem.restart_peak();
-    foreach (upsets[i]) begin
-      if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
-        upsets[i].count = (upsets[i].mul || upsets[i].landing) ? 0 : -1;
-    end
-    reduce_close("read");
-    host_event(EV_READ, current_seq, job_pass);
-  endfunction
-
-  // Sampled at the falling edge, after the memory has taken the burst that it holds.
-  int unsigned stalls_seen = 0;
-
-  always @(negedge clk) begin
-    if (u_harness.u_mem.stalls_applied != stalls_seen) begin
-      stalls_seen  = u_harness.u_mem.stalls_applied;
-      pass_stalled = 1'b1;
-    end
-  end
-
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_harness.m_arvalid && !pass_read_seen &&
-          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT))
-        pass_begin();
-
-      // A pass ended by the time-out may see no accum_done, so in a job with a held read a new
-      // pass is also taken from a scalar burst at the job's scalar base after other array reads.
-      if (u_harness.m_arvalid && u_harness.m_arready && pass_read_seen && pass_array_reads > 0 &&
-          u_harness.m_arid == ID_SCALAR && current_seq >= 0 && job_stalled.exists(
-              current_seq
-          ) && u_harness.m_araddr == job_d0[current_seq][127:64]) begin
-        $display("NOTE job %0d: pass %0d starts without an accum_done of the one before",
-                 current_seq, job_pass + 1);
-        pass_begin();
+          (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT)) begin
+        pass_read_seen = 1'b1;
+        pass_first_read = cycle;
+        in_reduce = 1'b0;
+        pass_upset = 1'b0;
+        pass_mul_cycles = 0;
+        job_pass++;
+        u_harness.u_mem.restart_peak();
+        foreach (upsets[i]) begin
+          if (upsets[i].seq == current_seq && upsets[i].pass == job_pass && !upsets[i].by_cycle)
+            upsets[i].count = (upsets[i].mul || upsets[i].landing) ? 0 : -1;
+        end
+        reduce_close("read");
+        host_event(EV_READ, current_seq, job_pass);
       end
 `ifndef GV_NETLIST
       if (pass_read_seen && !in_reduce && |u_harness.dut.u_fmul.res_valid_o) pass_mul_cycles++;
@@ -839,7 +810,6 @@ module tb_gv_msm;
           in_reduce = 1'b0;
         end else if (current_seq >= 0) begin
           arrays_read[current_seq] = 1'b1;
-          pass_array_reads++;
           if (job_reads[current_seq] == 0)
             mismatch($sformatf("job %0d reads an array at %h", current_seq, u_harness.m_araddr));
         end
@@ -934,7 +904,6 @@ module tb_gv_msm;
   function automatic void accum_check();
     int seq = current_seq;
     int pid, bad, occupied_count, dummy;
-    bit disturbed;
     real rate;
     longint unsigned cycles = cycle - pass_first_read;
 
@@ -946,8 +915,7 @@ module tb_gv_msm;
       $display("NOTE pass of job %0d with status %0d, buckets not checked", seq, job_status[seq]);
       return;
     end
-    disturbed = job_upset[seq] || job_stalled.exists(seq);
-    if (passes_seen[seq] >= pass_total[seq] && !disturbed) begin
+    if (passes_seen[seq] >= pass_total[seq] && !job_upset[seq]) begin
       mismatch($sformatf(
                "job %0d: pass %0d beyond its %0d windows", seq, passes_seen[seq], pass_total[seq]));
       return;
@@ -955,16 +923,16 @@ module tb_gv_msm;
     pid = pass_base[seq] + passes_seen[seq];
 
     bad = passes_seen[seq] < pass_total[seq] ? bucket_compare(seq, pid, 1'b0, occupied_count) : NB;
-    if (bad != 0 && disturbed && passes_seen[seq] > 0 && bucket_compare(
+    if (bad != 0 && job_upset[seq] && passes_seen[seq] > 0 && bucket_compare(
             seq, pid - 1, 1'b0, dummy
         ) == 0) begin
       $display("NOTE job %0d pass %0d repeats window %0d", seq, job_pass, pass_window[pid-1]);
       pid--;
       passes_seen[seq]--;
       bad = 0;
-    end else if (bad != 0 && (pass_upset || pass_stalled)) begin
-      $display("NOTE job %0d window %0d: %0d buckets differ after an upset or a held read", seq,
-               pass_window[pid], bad);
+    end else if (bad != 0 && pass_upset) begin
+      $display("NOTE job %0d window %0d: %0d buckets differ after an upset", seq, pass_window[pid],
+               bad);
       bad = 0;
     end else if (bad != 0) begin
       void'(bucket_compare(seq, pid, 1'b1, occupied_count));
@@ -984,9 +952,7 @@ module tb_gv_msm;
         "RATE pass=%0d window=%0d adds=%0d cycles=%0d rate=%0.4f first_pass=%0d mul_util=%0.3f reads_peak=%0d",
         pass_number, pass_window[pid], pass_adds[pid], cycles, rate, passes_seen[seq] == 0,
         cycles == 0 ? 0.0 : real'(pass_mul_cycles) / real'(cycles), u_harness.u_mem.window_peak);
-    if (job_rate.exists(
-            seq
-        ) && passes_seen[seq] > 0 && !pass_upset && !pass_stalled && rate < job_rate[seq])
+    if (job_rate.exists(seq) && passes_seen[seq] > 0 && !pass_upset && rate < job_rate[seq])
       mismatch($sformatf(
                "job %0d window %0d: rate %0.4f below the target %0.4f",
                seq,
@@ -1595,7 +1561,6 @@ module tb_gv_msm;
         "stall": begin
           code = $fscanf(fd, "%d %h %d %d", seq, addr, n[0], n[1]);
           if (code != 4) finish_test("bad stall line in the case file");
-          job_stalled[seq] = 1'b1;
           u_harness.u_mem.add_stall(addr, n[0], n[1]);
         end
         "retries": begin
