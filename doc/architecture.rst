@@ -106,6 +106,11 @@ Reads
 points. ``ing_rd_beat`` (``rd_beat_t``) carries every beat of IDs 1 and 2 with
 its own RRESP and has no ready, because a read is issued only against
 reserved landing space. Beats of one ID arrive in request order.
+The read master takes a descriptor request ahead of an array request, and
+the job controller blocks array requests outside a running pass, so the two
+never compete. Array bursts are counted from their acceptance into the
+two-entry address queue, so a request still waiting for ARREADY is part of
+the drain.
 
 ``bad_valid`` is a one-cycle pulse from ``gv_ingest`` with the reason and the
 index of the first bad element, sent once every lower element has finished
@@ -195,7 +200,9 @@ Bucket memory ports
        ``pwr``) has been done, and a later read returns it
 
 The bucket memory has one port and takes one whole entry per access. Its
-arbiter serves ``pwr`` first, then ``swr``, then ``brd``, then the scrubber.
+arbiter serves ``pwr`` first, then ``swr``, then ``brd``, then the scrubber,
+and last the bucket reads of the reduction. ``pwr`` is never refused outside
+a flush, so the adder's output stage does not wait on the port.
 ``gv_sched`` never reads a bucket whose write has not landed.
 
 The entry of bucket ``b`` is ``u_reduce.u_bucket_ram.mem[b]``, a
@@ -284,8 +291,11 @@ parking slot in the same table stage. The pair is classified like a bucket
 addition (equal points double, opposite points cancel and free the entry),
 and its result comes back on ``pair`` into the parked point's entry and is
 looked up again. When a bucket's write lands and a point is parked, that
-point moves to the re-entry queue. Re-entries and pair results go ahead of
-fresh points. Only a fresh point that must be parked needs a free entry, and
+point moves to the re-entry queue, and a pair result joins the same queue
+once it is written into its entry. The table stage takes a landed write
+first, then a waiting lookup context whose entry has become free, then a
+re-entry, then a fresh point. The store's write port takes a park ahead of
+a pair result. Only a fresh point that must be parked needs a free entry, and
 the store holds ``3 * BATCH_MAX + 32`` entries.
 
 Equal x with any other y is not a curve case. It marks the window failed and
@@ -440,6 +450,48 @@ and at most one is outstanding. ``sinv_rsp`` has no ready and returns its
 Montgomery inverse, or ``zero`` set when the value was zero. A flush drops an
 outstanding request with no response.
 
+Batches and single inversions share the one inverter, and batches go first.
+A single inversion is taken only while no batch is in its tree, at the
+inverter or closed and waiting, and a batch that closes while a single
+inversion runs waits until it ends. On its multiplier client 1, ``gv_finv``
+issues tree products first, then the product that brings a single inverse
+back to Montgomery form, then the back pass.
+
+Budgets
+-------
+
+The design rate is one bucket addition per six multiplier slots: three for
+the addition's share of the batch inversion and one each for lambda, x3 and
+y3, with one more for a doubling. The other budgets follow from it at 381
+bits with 13-bit windows and batches of 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - budget
+   * - accumulation
+     - at most 1/6 addition per cycle. An element is 128 bytes, so the reads
+       take about 21.3 bytes per cycle of the port's 32
+   * - reads in flight
+     - 16 bursts of 512 bytes (8 KB) cover 200 cycles of 32 bytes (6.4 KB).
+       The landing storage holds 24 bursts, so that the group being
+       assembled does not hold back the reads
+   * - inversion
+     - 1,300 cycles at 381 bits as the design limit
+   * - batch, close to retire
+     - about 3,100 cycles at most for the tree, the inversion, the back pass
+       and gv_padd, so that three batch contexts cover it
+   * - busy buckets
+     - at most ``3 * BATCH_MAX`` (768), so about 19 percent of uniform points
+       collide
+   * - reduction
+     - about 24 to 28 multiplier slots per bucket, or about 110,000 cycles
+       for 4,096 buckets
+
+The measured figures, each with the make target that measured it, are in
+the results table of the README.
+
 Memories
 --------
 
@@ -484,7 +536,8 @@ at 381 bits with 13-bit windows and batches of 256.
      - one write and one read every cycle
    * - gv_finv
      - prefix products and denominators, per batch context
-     - 3 x 2 RAMs of 256 x 381 bits
+     - 3 x (330 + 256) x 381 bits (``BATCH_MAX + 2 * lanes`` prefix rows
+       with 37 lanes, and ``BATCH_MAX`` denominators)
      - one write and one read each
    * - gv_padd
      - operand store, sum store, slot state
