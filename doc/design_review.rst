@@ -83,7 +83,8 @@ for the plan as written, and the design already handled them.
        upset_bucket_double, upset_bls, and one run of
        ``dv/upsets.py --plan reduce`` that put an upset on each of the 207
        reduction results of a window whose running sum doubles (207 correct
-       sums, no escape)
+       sums, no escape). That run was made on the RTL before the reduction
+       was split into 32 segments, and no later run is recorded
    * - DR6
      - The landing storage had room for only the 16 bursts in flight, so the
        group being assembled left 12 in flight. On single-port macros it also
@@ -93,8 +94,9 @@ for the plan as written, and the design already handled them.
        per point beat and one for scalars, so that a beat is written every
        cycle while elements are read out.
      - rate_uniform_bls prints the peak reads in flight (24), and the
-       synthesis report lists the landing RAMs as fakeregfile tiles
-       (``make synth``)
+       report of ``make synth`` listed the landing RAMs as fakeregfile
+       tiles. That synthesis ran on an earlier RTL, before the parity bits
+       were added
    * - DR7
      - The upset campaign and the 2^14-point measurements had no run-time
        budget. 1,000 two-window trials at 381 bits take hours in one process.
@@ -140,7 +142,8 @@ for the plan as written, and the design already handled them.
        write lands and clears the busy bit. The window stays failed and is
        rerun.
      - upset_equal_x_paths (both paths), upset_equal_x_four,
-       upset_equal_x_parked, upset_equal_x_many, upset_store_fill_toy64
+       upset_equal_x_parked, upset_equal_x_many, upset_store_fill_toy64,
+       and upset_equal_x_bls in ``make sweep``
    * - DR11
      - A bit flips in a stored scalar, point word, bucket index, sign or
        store entry (landing RAM, on-curve hold buffer, scheduler tables,
@@ -152,8 +155,13 @@ for the plan as written, and the design already handled them.
        scheduler. A SEC-DED code on the adder's slot metadata, and parity on
        its handles and tags. Any error fails the window, which is retried,
        and a landing parity error never turns a good element into bad input.
-     - landing_upset_toy, landing_upset_bls, landing_upset_bad_input,
-       upset_sched_parity, upset_padd_meta, unit_padd_code
+     - landing_upset_toy, landing_upset_bls, landing_upset_bad_input
+       (landing RAMs, hold buffer and on-curve operands),
+       upset_sched_parity (parking slots and collision store words),
+       upset_padd_meta and unit_padd_code (slot metadata). No case flips a
+       bit of the scheduler's lookup contexts, queues, free list, busy bits
+       or ops, of the adder's handles or tags, or two bits of one metadata
+       word
    * - DR12
      - A job of one element whose arrays end at the last 512 bytes of a
        mapped page. If the fetch always read 16 elements, the reads past the
