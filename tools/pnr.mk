@@ -43,20 +43,20 @@ pnr-report: pnr-layout
 pnr-equivalence: pnr-eq-synth pnr-eq-routed
 
 pnr-eq-synth: synth-f96
-	$(call PNR_TIMED,equivalence-synthesized,tools/equivalence.sh $(PNR_SYNTH) $(PNR_SYNTH)/netlist.v \
+	$(call PNR_TIMED,equivalence-synthesized,PLATFORM_DIR=$(PLATFORM_DIR) tools/equivalence.sh $(PNR_SYNTH) $(PNR_SYNTH)/netlist.v \
 	  $(PNR_DIR)/eq_synth $(PNR_THREADS) $(PNR_EQ_BUDGET))
 
 pnr-eq-routed: pnr-layout
-	$(call PNR_TIMED,equivalence-routed,tools/equivalence.sh $(PNR_SYNTH) $(PNR_RESULTS)/6_final.v \
+	$(call PNR_TIMED,equivalence-routed,PLATFORM_DIR=$(PLATFORM_DIR) tools/equivalence.sh $(PNR_SYNTH) $(PNR_RESULTS)/6_final.v \
 	  $(PNR_DIR)/eq_routed $(PNR_THREADS) $(PNR_EQ_BUDGET))
 
 # GATE LEVEL
 pnr-gates: pnr-gate-test pnr-gate-reset
 
 pnr-gate-test: synth-f96
-	$(call PNR_TIMED,gate-test,tools/gate_sim.sh --netlist $(PNR_SYNTH)/netlist.v --top tb_gv_msm \
+	$(call PNR_TIMED,gate-test,PLATFORM_DIR=$(PLATFORM_DIR) tools/gate_sim.sh --netlist $(PNR_SYNTH)/netlist.v --top tb_gv_msm \
 	  --build $(PNR_DIR)/gate_test --case $(PNR_CASE))
 
 pnr-gate-reset: synth-f96
-	$(call PNR_TIMED,gate-reset,tools/gate_sim.sh --netlist $(PNR_SYNTH)/netlist.v --top tb_gv_msm_xreset \
+	$(call PNR_TIMED,gate-reset,PLATFORM_DIR=$(PLATFORM_DIR) tools/gate_sim.sh --netlist $(PNR_SYNTH)/netlist.v --top tb_gv_msm_xreset \
 	  --build $(PNR_DIR)/gate_reset)
