@@ -50,6 +50,60 @@ and upsets are caught before a result is reported.
 
 Subgroup membership of the points is not checked. It is the host's job.
 
+## Release
+
+This is release 1.0, and the VERSION register reads 0x00010000. The RTL
+takes fields of 64 to 381 bits, windows of 8 to 16 bits and batches of 16
+to 256 additions (`doc/interface.rst`, Parameters). The collision store
+holds `3 * BATCH_MAX + 32` entries unless a test build sets it smaller. The
+default build is BLS12-381 with 13-bit windows and batches of 256. Test
+builds use the toy curves TOY64, TOY96 and TOY128 of `gv_curve_pkg`.
+
+The parameter sets below are built and tested by the make targets in the
+last column. A number in parentheses counts the cases of
+`dv/tests/cases` at that set. Every case of the `ci` suite runs again under
+`make coverage`, and each planted fault of `make mutants` runs against its
+own case from this list. What each target measured is under Measured
+results.
+
+| field bits (curve) | window bits | batch | store entries | built or run by |
+| --- | --- | --- | --- | --- |
+| 381 (BLS12-381) | 13 | 256 | 800 | `make lint`, `make elab`, `make synth`, `make test` (13 and the 20-trial upset slice), `make upsets`, `make sweep` (4) |
+| 381 | 8 | 16 | 80 | `make test` (1), `make sweep` (1) |
+| 381 | 10 | 256 | 800 | `make sweep` (1) |
+| 381 | 16 | 64 | 224 | `make sweep` (1) |
+| 128 (TOY128) | 8 | 256 | 800 | `make sweep` (1) |
+| 128 | 10 | 64 | 224 | `make test` (1), `make sweep` (1) |
+| 128 | 13 | 16 | 80 | `make test` (1) |
+| 128 | 16 | 16 | 80 | `make sweep` (1) |
+| 96 (TOY96) | 8 | 16 | 80 | `make sweep` (1) |
+| 96 | 10 | 64 | 224 | `make sweep` (1) |
+| 96 | 10 | 256 | 800 | `make lint`, `make elab`, `make synth-f96`, `make pnr` (the layout build `syn/gv_msm_f96.sv`, and netlist_f96 on its netlist) |
+| 96 | 13 | 256 | 800 | `make test` (1) |
+| 96 | 16 | 64 | 224 | `make sweep` (1) |
+| 64 (TOY64) | 8 | 16 | 80 | `make test` (72 and the 5 register cases) |
+| 64 | 8 | 16 | 24 | `make test` (1, store_full_small) |
+| 64 | 10 | 64 | 224 | `make test` (1) |
+| 64 | 13 | 256 | 800 | `make test` (2) |
+| 64 | 16 | 256 | 800 | `make test` (1) |
+| 64 | 3 | 4 | 44 | `make test` (1, below the stated window and batch ranges) |
+
+Units and proofs are built at these sizes:
+
+- The multiplier and the modular add and subtract lanes have their own
+  testbenches at 64, 96, 128 and 381 bits (`make test`).
+- The batch inverter has its own testbench at 64 and 381 bits with batches
+  of 16 and 256, once at 381 bits with the RTL multiplier (`make test`).
+- The scheduler proofs and their simulation twins use a 4-bit field, 3-bit
+  windows, batches of 4 and a store of 4 entries (`make formal`).
+- The SEC-DED decoder proof covers one code word of 64 data bits and 8
+  check bits (`make formal`).
+- Each unit is synthesized alone at the full size by `make synth-units`.
+
+The upset plan upset_sweep_doubling (64 bits, 8-bit windows, batches of 16)
+is run only by `python3 dv/upsets.py --plan reduce`, and no make target
+calls it.
+
 ## Layout of the repository
 
 | folder | contents |
@@ -57,9 +111,9 @@ Subgroup membership of the points is not checked. It is the host's job.
 | `rtl/` | the design, `rtl/gv_msm.f` lists its files |
 | `dv/` | reference model (`dv/model`), testbenches, test cases and the test runner |
 | `doc/` | interface specification, architecture, design review |
-| `syn/` | timing constraints and the layout build wrapper |
+| `syn/` | timing constraints, the layout build wrapper and the layout settings |
 | `sw/` | register header |
-| `tools/` | scripts of the simulator and the synthesis tool, see `tools/README.rst` |
+| `tools/` | commands of the simulator, synthesis, the router and the equivalence check, see `tools/README.rst` |
 
 ## Building and testing
 
