@@ -136,9 +136,11 @@ excludes. One cover point is waived there (see the known issues). `make formal` 
 bounded and progress proofs of the scheduler, the unbounded proof of the
 SEC-DED decoder and their simulation twins, and `make mutants` runs 30
 planted faults, each against the case that kills it. `.ci/run` installs the
-Python packages and runs the test command. On this machine's eight cores,
-with other runs loading them, a clean clone ran lint, test, elab and
-coverage in 58 minutes (212 minutes of processor time). In that run the
+Python packages galois and pytest in `build/venv` and runs the test command
+with that interpreter. A run outside it needs the same packages, or
+`make PYTHON=build/venv/bin/python` after a first CI run. On this
+machine's eight cores, with other runs loading them, a clean clone ran
+lint, test, elab and coverage in 58 minutes (212 minutes of processor time). In that run the
 coverage target failed on scrub_race_writeback, which is now listed as a
 known issue, so formal and mutants were not reached there. Run afterwards on
 a clean clone of the final tree, with the machine otherwise idle, `make
