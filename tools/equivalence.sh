@@ -8,7 +8,7 @@ netlist="$2"
 out="$3"
 threads="$4"
 budget="$5"
-lib="${PLATFORM_DIR:-/opt/orfs/flow/platforms/asap7}/lib/NLDM"
+lib="${PLATFORM_DIR:?set PLATFORM_DIR to the ASAP7 platform of the stock flow}/lib/NLDM"
 
 for file in "$synth/ref.v" "$synth/ref.v.boxes" "$synth/stages/hints.lec" "$netlist"; do
   [ -s "$file" ] || { echo "equivalence: $file is missing" >&2; exit 1; }

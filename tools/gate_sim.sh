@@ -23,7 +23,7 @@ while [ $# -gt 0 ]; do
 done
 [ -n "$netlist" ] && [ -n "$top" ] && [ -n "$build" ] || usage
 [ -s "$netlist" ] || { echo "gate_sim: netlist $netlist is missing" >&2; exit 1; }
-platform="${PLATFORM_DIR:-/opt/orfs/flow/platforms/asap7}"
+platform="${PLATFORM_DIR:?set PLATFORM_DIR to the ASAP7 platform of the stock flow}"
 cells="$platform/verilog/stdcell"
 mkdir -p "$build"
 

@@ -30,6 +30,7 @@ endef
 	pnr-gate-test pnr-gate-reset
 
 pnr-layout: synth-f96
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "layout: set FLOW_HOME to the stock flow's folder" >&2; exit 1; }
 	rm -rf $(PNR_WORK) $(PNR_DIR)/times.rpt
 	mkdir -p $(PNR_RESULTS)
 	cp $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v

@@ -1,7 +1,7 @@
 # Synthesis and timing with gatesyn for ASAP7 at the slow corner.
 
-FLOW_HOME ?= /opt/orfs/flow
-PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+# FLOW_HOME names the stock flow's folder, and the platform is taken from it.
+PLATFORM_DIR ?= $(if $(FLOW_HOME),$(FLOW_HOME)/platforms/asap7)
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= 4
 SYNTH_EFFORT ?= medium
@@ -24,6 +24,7 @@ SYNTH_PARAMS_gv_reduce := $(call synth_param,P_MOD,P) $(call synth_param,MONT_ON
 
 # SYNTH_RUN(name, top, extra source, options, instances to report)
 define SYNTH_RUN
+	@test -d "$(PLATFORM_DIR)/lib/NLDM" || { echo "synthesis: set FLOW_HOME or PLATFORM_DIR to the stock flow and its ASAP7 platform" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "-F $(abspath $(RTL_F))" >$(SYNTH_DIR)/$(1)/sources.f
 	@$(if $(3),echo "$(abspath $(3))" >>$(SYNTH_DIR)/$(1)/sources.f,true)
