@@ -26,7 +26,9 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         record write is answered with an error (decimal)
   rate SEQ MIN                          least accumulation rate of its passes after the first
   event NAME                            a scheduler event that the case must reach (entry_wait,
-                                        store_full, pair_mismatch, bucket_mismatch, parity_error)
+                                        store_full, pair_mismatch, bucket_mismatch, parity_error,
+                                        result_full for a full pair result buffer, adder_stall for
+                                        an adder result held back by it)
   upset SEQ PASS TARGET FROM MODE N BUCKET CLIENT BIT0 BIT1
                                         one upset in pass PASS of job SEQ, retries counted as
                                         passes; TARGET 1 for a multiplier result, 0 for a bucket

@@ -552,6 +552,10 @@ module tb_gv_msm;
       if (u_harness.dut.u_sched.u_table.do_wait_entry) sched_events["entry_wait"]++;
       if (u_harness.dut.u_sched.store_full) sched_events["store_full"]++;
       if (u_harness.dut.u_sched.parity_error) sched_events["parity_error"]++;
+      if (!u_harness.dut.u_sched.u_table.result_ready) sched_events["result_full"]++;
+      if (u_harness.dut.u_padd.out_valid_q && !u_harness.dut.u_padd.out_fire &&
+          !u_harness.dut.u_padd.flush_i)
+        sched_events["adder_stall"]++;
       if (int'(u_harness.dut.u_sched.u_table.u_store.never_used_q) -
           int'(u_harness.dut.u_sched.u_table.u_store.free_count) > store_peak)
         store_peak = int'(u_harness.dut.u_sched.u_table.u_store.never_used_q) -
