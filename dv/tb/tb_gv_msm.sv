@@ -582,6 +582,31 @@ module tb_gv_msm;
       mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
   endfunction
 
+  // BACK-TO-BACK ARRAY READS
+  // +read_pairs_min=N fails the run unless at least N scalar or point read requests are
+  // accepted on the cycle right after another one. A case that sets it runs with no
+  // backpressure, so that the fetch is the only limit on the request rate.
+  int read_pairs_min = -1;
+  int read_pairs = 0;
+  bit array_read_last = 1'b0;
+
+  initial void'($value$plusargs("read_pairs_min=%d", read_pairs_min));
+
+  always @(posedge clk) begin
+    automatic bit array_read = rst_n && u_harness.m_arvalid && u_harness.m_arready &&
+        (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT);
+    if (array_read && array_read_last) read_pairs++;
+    array_read_last <= array_read;
+  end
+
+  function automatic void read_pairs_check();
+    if (read_pairs_min < 0) return;
+    $display("METRIC reads back_to_back=%0d", read_pairs);
+    if (read_pairs < read_pairs_min)
+      mismatch($sformatf("%0d array read requests followed another in the next cycle, the case needs %0d",
+                         read_pairs, read_pairs_min));
+  endfunction
+
 `ifndef GV_NETLIST
   // A parking slot that the table stages hold or wrote in the last three cycles may be
   // overwritten before it is read again, so it is not chosen.
@@ -1566,6 +1591,7 @@ module tb_gv_msm;
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
           sched_events_check();
+          read_pairs_check();
           finish_test("");
           break;
         end
