@@ -185,6 +185,7 @@ package gv_pkg;
     logic [BATCH_ID_BITS-1:0] batch;
     logic [SLOT_BITS-1:0]     slot;
     logic [SLOT_COUNT_BITS-1:0] count;  // slots in the batch, on a close
+    logic                     parity;  // even over the whole record
   } den_meta_t;
 
   typedef struct packed {
@@ -237,5 +238,14 @@ package gv_pkg;
     fmul_post_e               post;
     logic [FMUL_TAG_BITS-1:0] tag;
   } fmul_ctrl_t;
+
+  // RECORD PARITY
+  function automatic den_meta_t den_seal(input den_meta_t meta);
+    den_meta_t sealed;
+    sealed = meta;
+    sealed.parity = 1'b0;
+    sealed.parity = ^sealed;
+    return sealed;
+  endfunction
 
 endpackage

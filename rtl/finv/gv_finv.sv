@@ -72,7 +72,7 @@ module gv_finv
   localparam int DEN_ADDR_BITS = (BATCH_MAX > 1) ? $clog2(BATCH_MAX) : 1;
   localparam int OUT_DEPTH = 16;
   localparam int OUT_COUNT_BITS = $clog2(OUT_DEPTH + 1);
-  localparam int OUT_WIDTH = $bits(inv_meta_t) + FE;
+  localparam int OUT_WIDTH = 1 + $bits(inv_meta_t) + FE;
   localparam int PENDING_BITS = 8;
 
   typedef enum logic [2:0] {
@@ -101,6 +101,8 @@ module gv_finv
   logic [BATCH_CTX-1:0][BATCH_ID_BITS-1:0] ctx_batch_q;
   logic [BATCH_CTX-1:0][SLOT_COUNT_BITS-1:0] ctx_count_q;
   logic [BATCH_CTX-1:0][LANE_BITS-1:0] ctx_lane_q;
+  logic [BATCH_CTX-1:0] ctx_batch_parity_q;  // even over the batch id
+  logic [BATCH_CTX-1:0] ctx_count_parity_q;  // even over count and lane
   logic [BATCH_CTX-1:0][SLOT_COUNT_BITS-1:0] fwd_pending_q;  // slots taken whose prefix has not landed
   logic [BATCH_ID_BITS-1:0] fwd_ptr_q, up_ptr_q, down_ptr_q;
 
@@ -112,6 +114,7 @@ module gv_finv
   // id, so that none passes the end. The padding is never selected.
   ctx_state_e [CTX_ROWS-1:0]                      state_view;
   logic       [CTX_ROWS-1:0][  BATCH_ID_BITS-1:0] batch_view;
+  logic       [CTX_ROWS-1:0]                      batch_parity_view;
   logic       [CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] count_view;
   logic       [CTX_ROWS-1:0][      LANE_BITS-1:0] lane_view;
   logic       [CTX_ROWS-1:0][SLOT_COUNT_BITS-1:0] pending_view;
@@ -119,18 +122,20 @@ module gv_finv
   always_comb begin
     state_view = {CTX_ROWS{CTX_FREE}};
     batch_view = '0;
+    batch_parity_view = '0;
     count_view = '0;
     lane_view = '0;
     pending_view = '0;
     state_view[BATCH_CTX-1:0] = ctx_state_q;
     batch_view[BATCH_CTX-1:0] = ctx_batch_q;
+    batch_parity_view[BATCH_CTX-1:0] = ctx_batch_parity_q;
     count_view[BATCH_CTX-1:0] = ctx_count_q;
     lane_view[BATCH_CTX-1:0] = ctx_lane_q;
     pending_view[BATCH_CTX-1:0] = fwd_pending_q;
   end
 
   // Stage handshakes
-  logic fwd_slot, fwd_close, fwd_zero, fwd_busy;
+  logic fwd_slot, fwd_close, fwd_zero, fwd_busy, fwd_parity_error;
   logic [BATCH_ID_BITS-1:0] fwd_seq_ctx;
   logic [BATCH_CTX-1:0] ctx_closed;
   logic [SLOT_COUNT_BITS-1:0] fwd_close_count;
@@ -168,6 +173,8 @@ module gv_finv
       ctx_batch_q <= '0;
       ctx_count_q <= '0;
       ctx_lane_q <= '0;
+      ctx_batch_parity_q <= '0;
+      ctx_count_parity_q <= '0;
       fwd_pending_q <= '0;
       fwd_ptr_q <= '0;
       up_ptr_q <= '0;
@@ -188,11 +195,13 @@ module gv_finv
       if (fwd_slot && state_view[fwd_ptr_q] == CTX_FREE) begin
         ctx_state_q[fwd_ptr_q] <= CTX_FWD;
         ctx_batch_q[fwd_ptr_q] <= den_meta_i.batch;
+        ctx_batch_parity_q[fwd_ptr_q] <= ^den_meta_i.batch;
       end
       if (fwd_close) begin
         ctx_state_q[fwd_ptr_q] <= CTX_CLOSED;
         ctx_count_q[fwd_ptr_q] <= fwd_close_count;
         ctx_lane_q[fwd_ptr_q] <= fwd_close_lane;
+        ctx_count_parity_q[fwd_ptr_q] <= ^{fwd_close_count, fwd_close_lane};
         fwd_ptr_q <= next_ctx(fwd_ptr_q);
       end
 
@@ -353,6 +362,7 @@ module gv_finv
       .mul_res_valid_i(fwd_res),
       .res_lane_i     (fwd_res_tag.lane),
       .seq_ctx_o      (fwd_seq_ctx),
+      .parity_error_o (fwd_parity_error),
       .zero_o         (fwd_zero),
       .busy_o         (fwd_busy)
   );
@@ -630,14 +640,17 @@ module gv_finv
   end
 
   // INVERSE QUEUE
+  // The batch id keeps the parity it was stored with, and the slot and the
+  // last flag from the tag are added to it.
   inv_meta_t out_meta;
   logic [OUT_WIDTH-1:0] out_in, out_out;
-  logic out_in_ready, out_valid;
+  logic out_in_ready, out_valid, out_in_parity, out_parity, out_error;
 
   assign out_meta.batch = batch_view[down_ctx];
   assign out_meta.slot = back_tag.addr[SLOT_BITS-1:0];
   assign out_meta.last = back_tag.pos[0];
-  assign out_in = {out_meta, mul_res_data_i};
+  assign out_in_parity = batch_parity_view[down_ctx] ^ (^{out_meta.slot, out_meta.last});
+  assign out_in = {out_in_parity, out_meta, mul_res_data_i};
 
   // A flush drains the queue instead of clearing it, because the FIFO's
   // output check fires when a stalled entry vanishes. idle_o waits for it.
@@ -658,8 +671,24 @@ module gv_finv
   );
 
   assign inv_valid_o = out_valid && !flush_i;
-  assign inv_meta_o  = out_out[OUT_WIDTH-1-:$bits(inv_meta_t)];
+  assign out_parity  = out_out[OUT_WIDTH-1];
+  assign inv_meta_o  = out_out[OUT_WIDTH-2-:$bits(inv_meta_t)];
   assign inv_value_o = out_out[FE-1:0];
+  assign out_error   = inv_valid_o && inv_ready_i && (^{out_parity, inv_meta_o});
+
+  // CONTEXT PARITY
+  // Stored fields are checked every cycle while they are in use, so an
+  // upset fails the window even if no later step reads the field.
+  logic [BATCH_CTX-1:0] ctx_error;
+
+  for (genvar ctx = 0; ctx < BATCH_CTX; ctx++) begin : g_ctx_parity
+    logic batch_live, count_live;
+
+    assign batch_live = (ctx_state_q[ctx] != CTX_FREE);
+    assign count_live = batch_live && (ctx_state_q[ctx] != CTX_FWD);
+    assign ctx_error[ctx] = (batch_live && (^{ctx_batch_parity_q[ctx], ctx_batch_q[ctx]})) ||
+        (count_live && (^{ctx_count_parity_q[ctx], ctx_count_q[ctx], ctx_lane_q[ctx]}));
+  end
 
   // STATUS
   logic [PENDING_BITS-1:0] mulb_pending_q, mulf_pending_q;
@@ -674,7 +703,8 @@ module gv_finv
       mulb_pending_q <= mulb_pending_q + PENDING_BITS'(mulb_take) - PENDING_BITS'(mulb_res_valid_i);
       mulf_pending_q <= mulf_pending_q + PENDING_BITS'(mulf_req_valid_o && mulf_req_ready_i) -
                         PENDING_BITS'(mulf_res_valid_i);
-      fail_q <= !flush_i && (fwd_zero || up_zero);
+      fail_q <= !flush_i && (fwd_zero || up_zero || fwd_parity_error || (ctx_error != '0) ||
+                             out_error);
     end
   end
 
@@ -700,6 +730,8 @@ module gv_finv
   `GV_ASSERT_HANDSHAKE(finv_mulb, mulb_req_valid_o, mulb_req_ready_i, {
                        mulb_req_ctrl_o, mulb_req_a_o, mulb_req_b_o}, clk_i, rst_ni)
   `GV_ASSERT(finv_out_room, out_push |-> out_in_ready)
+  `GV_ASSERT(finv_ctx_parity, ctx_error == '0)
+  `GV_ASSERT(finv_out_parity, !out_error)
   `GV_ASSERT(finv_pass_idle, pass_start_i |-> idle_o)
   `GV_ASSERT(finv_res_expected_b, mulb_res_valid_i |-> (mulb_pending_q != '0))
   `GV_ASSERT(finv_res_expected_f, mulf_res_valid_i |-> (mulf_pending_q != '0))

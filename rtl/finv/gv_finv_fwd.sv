@@ -56,6 +56,7 @@ module gv_finv_fwd
     input  logic       [TAG_LANE_BITS-1:0] res_lane_i,
 
     output logic [BATCH_ID_BITS-1:0] seq_ctx_o,
+    output logic                     parity_error_o,  // record taken with odd parity
     output logic                     zero_o,
     output logic                     busy_o
 );
@@ -90,6 +91,10 @@ module gv_finv_fwd
   assign close_taken_o = take_close && (den_meta_i.count != '0);
   assign close_count_o = slot_q;
   assign close_lane_o = lane_q;
+
+  // Parity is checked as the record is taken, and the error is registered
+  // with the other failures.
+  assign parity_error_o = take && (^den_meta_i);
 
   logic [ZERO_CHUNKS*CHUNK_BITS-1:0] value_pad;
   logic [ZERO_CHUNKS-1:0] chunk_zero;
@@ -310,6 +315,7 @@ module gv_finv_fwd
                        rst_ni && !clear_i)
   `GV_ASSERT_HANDSHAKE(fwd_mul, mul_req_valid_o, mul_req_ready_i, {mul_req_ctrl_o, mul_req_a_o,
                                                                    mul_req_b_o}, clk_i, rst_ni)
+  `GV_ASSERT(fwd_den_parity, !parity_error_o)
   `GV_ASSERT(fwd_ctx_in_turn, take |-> (den_meta_i.batch == ctx_i))
   `GV_ASSERT(fwd_slot_order, take_slot |-> (SLOT_COUNT_BITS'(den_meta_i.slot) == slot_q))
   `GV_ASSERT(fwd_slot_limit, take_slot |-> (slot_q < SLOT_COUNT_BITS'(BATCH_MAX)))

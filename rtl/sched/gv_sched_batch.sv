@@ -157,24 +157,27 @@ module gv_sched_batch
 
   // DENOMINATOR QUEUE
   // A slot's denominator leaves only after its op has been accepted.
-  den_meta_t den_in_meta, den_head_meta;
+  den_meta_t den_record, den_in_meta, den_head_meta;
   logic [FE-1:0] den_in_value;
   logic den_release, den_accept;
 
   always_comb begin
-    den_in_meta  = '0;
+    den_record   = '0;
     den_in_value = '0;
     if (close) begin
-      den_in_meta.kind  = DEN_CLOSE;
-      den_in_meta.batch = open_id_q;
-      den_in_meta.count = open_count_q;
+      den_record.kind  = DEN_CLOSE;
+      den_record.batch = open_id_q;
+      den_record.count = open_count_q;
     end else begin
-      den_in_meta.kind = DEN_SLOT;
-      den_in_meta.batch = place_id;
-      den_in_meta.slot = place_slot;
+      den_record.kind = DEN_SLOT;
+      den_record.batch = place_id;
+      den_record.slot = place_slot;
       den_in_value = slot_den_i;
     end
   end
+
+  // The record is sealed here and checked where the inverter takes it.
+  assign den_in_meta = den_seal(den_record);
 
   gv_fifo #(
       .WIDTH($bits(den_meta_t) + FE),
@@ -230,6 +233,7 @@ module gv_sched_batch
              batch_free_valid_i |-> (batch_free_id_i < BATCH_ID_BITS'(BATCH_CTX)))
   `GV_ASSERT(batch_open_count,
              open_q |-> ((open_count_q != '0) && (open_count_q <= SLOT_COUNT_BITS'(BATCH_MAX))))
+  `GV_ASSERT(batch_den_sealed, den_valid_o |-> !(^den_meta_o))
   `GV_ASSERT(batch_no_zero_den,
              (den_valid_o && (den_meta_o.kind == DEN_SLOT)) |-> (den_value_o != '0))
   logic [$bits(slot_op_t)+4*FE-1:0] op_payload;

@@ -307,7 +307,7 @@ module tb_gv_finv;
     while ($urandom_range(99) < gap_percent && !abort_input) @(negedge clk);
     if (abort_input) return;
     den_valid = 1'b1;
-    den_meta  = meta;
+    den_meta  = den_seal(meta);
     den_value = value;
     forever begin
       bit taken;
