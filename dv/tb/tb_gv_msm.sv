@@ -1622,4 +1622,91 @@ module tb_gv_msm;
   end
 `endif
 
+  // DENOMINATOR AND INVERSE RECORD UPSETS
+  // +den_upset=SEQ,PASS,NTH,BIT[/..] flips bit BIT of the record (parity, count, slot, batch, then
+  // kind, from bit 0) of the NTH denominator that pass PASS of job SEQ puts into the scheduler's
+  // denominator queue. +inv_upset=SEQ,PASS,NTH,BIT[/..] does the same to the NTH inverse in the
+  // inverter's output queue (last, slot, batch, then parity, from bit 0). The bit flips at the
+  // falling edge after the write, while the entry is still queued.
+  localparam int DEN_RECORD_BITS = $bits(den_meta_t);
+  localparam int INV_RECORD_BITS = $bits(inv_meta_t) + 1;
+
+  typedef struct {
+    int seq;
+    int pass;
+    int nth;
+    int bit0;
+  } record_upset_t;
+
+  task automatic parse_record_upsets(input string name, input int width,
+                                     output record_upset_t list[$]);
+    string spec, piece;
+    int fields[4];
+    int start;
+    list.delete();
+    if (!$value$plusargs({name, "=%s"}, spec)) return;
+    start = 0;
+    for (int i = 0; i <= spec.len(); i++) begin
+      if (i == spec.len() || spec[i] == "/") begin
+        piece = spec.substr(start, i - 1);
+        if ($sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]) != 4 ||
+            fields[2] < 1 || fields[3] < 0 || fields[3] >= width)
+          finish_test($sformatf("bad +%s=%s", name, spec));
+        list.push_back('{seq: fields[0], pass: fields[1], nth: fields[2], bit0: fields[3]});
+        start = i + 1;
+      end
+    end
+  endtask
+
+  function automatic void record_upset_applied(input string what, input int row, input int bit0);
+    if (!checks_held) $assertoff(0, u_harness.dut);
+    checks_held = 1'b1;
+    job_upset[current_seq] = 1'b1;
+    pass_upset = 1'b1;
+    $display("UPSET job=%0d pass=%0d cycle=%0d %s record row=%0d bit=%0d", current_seq, job_pass,
+             cycle, what, row, bit0);
+  endfunction
+
+`ifndef GV_NETLIST
+  initial begin : den_upset_engine
+    record_upset_t list[$];
+    int count, row;
+    parse_record_upsets("den_upset", DEN_RECORD_BITS, list);
+    foreach (list[k]) begin
+      count = 0;
+      forever begin
+        @(negedge clk);
+        if (current_seq != list[k].seq || job_pass != list[k].pass) count = 0;
+        else if (u_harness.dut.u_sched.u_batch.u_den_fifo.push) count++;
+        if (count == list[k].nth) break;
+      end
+      row = int'(u_harness.dut.u_sched.u_batch.u_den_fifo.wr_ptr_q);
+      @(negedge clk);
+      u_harness.dut.u_sched.u_batch.u_den_fifo.store_q[row][FE+list[k].bit0] =
+          ~u_harness.dut.u_sched.u_batch.u_den_fifo.store_q[row][FE+list[k].bit0];
+      record_upset_applied("denominator", row, list[k].bit0);
+    end
+  end
+
+  initial begin : inv_upset_engine
+    record_upset_t list[$];
+    int count, row;
+    parse_record_upsets("inv_upset", INV_RECORD_BITS, list);
+    foreach (list[k]) begin
+      count = 0;
+      forever begin
+        @(negedge clk);
+        if (current_seq != list[k].seq || job_pass != list[k].pass) count = 0;
+        else if (u_harness.dut.u_finv.u_out.push) count++;
+        if (count == list[k].nth) break;
+      end
+      row = int'(u_harness.dut.u_finv.u_out.wr_ptr_q);
+      @(negedge clk);
+      u_harness.dut.u_finv.u_out.store_q[row][FE+list[k].bit0] =
+          ~u_harness.dut.u_finv.u_out.store_q[row][FE+list[k].bit0];
+      record_upset_applied("inverse", row, list[k].bit0);
+    end
+  end
+`endif
+
 endmodule
