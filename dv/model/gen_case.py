@@ -45,7 +45,10 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         MODE 0 takes the N-th write of BUCKET or the N-th result of
                                         CLIENT, MODE 1 the first chance N cycles on, MODE 2 (MUL
                                         only) the result at N per mille of the reduction results
-                                        of the last clean pass of the same window; BUCKET -1-K
+                                        of the last clean pass of the same window, MODE 3 and 4
+                                        (bucket entry only) as 1 and 0 but at the first chance
+                                        on which the bucket is quiet, so that the next access of
+                                        the entry is a read and finds the upset; BUCKET -1-K
                                         takes the K-th occupied bucket, CLIENT -1 any client; BIT1
                                         -1 for one bit (decimal)
   act KIND SEQ PASS EVENT DELAY HOLD VALUE
@@ -373,6 +376,10 @@ class CaseWriter:
             mode, count = (1, upset["cycle"]) if by_cycle else (0, upset.get("nth"))
             if "share" in upset:
                 mode, count = 2, upset["share"]
+            if upset.get("quiet"):
+                if target != 0 or mode == 2 or origin == 2:
+                    raise ValueError("only a bucket upset by cycle or write can wait for quiet")
+                mode = 3 if by_cycle else 4
             if (mode == 2 or origin == 3) and target != 1:
                 raise ValueError("only a multiplier upset takes a share or an inversion")
             if origin == 3:

@@ -418,6 +418,7 @@ module tb_gv_msm;
     bit follows;  // N cycles after the upset listed before it, on its bucket
     bit by_cycle;  // N is a cycle offset, else the N-th write or result
     bit by_share;  // N per mille of a clean pass's reduction results
+    bit quiet;  // a bucket upset waits for its bucket to be quiet
     bit after_inversion;  // results counted after single inversion BUCKET of the pass
     int n;
     int bucket;  // -1 - K picks the K-th occupied bucket, modulo their number
@@ -537,6 +538,60 @@ module tb_gv_msm;
 
   function automatic bit sched_busy(input int b);
     return u_harness.dut.u_sched.u_table.u_busy.busy_q[b>>SCHED_BANK_BITS][b%(1<<SCHED_BANK_BITS)];
+  endfunction
+
+  // QUIET BUCKETS
+  // A quiet bucket is occupied, holds the entry of its last write with no upset in it, and has
+  // no access in the reduction's access pipeline, no pending scrub write-back, no scheduler read
+  // that waits for its write and no read of the reduction yet. The next access of a quiet bucket
+  // is a read, so an upset placed there is found by the first read of a clean entry.
+  bit bucket_flipped[int];  // an upset since the last write of the bucket
+  bit bucket_open[int];  // a scheduler read whose write has not landed
+  bit bucket_reduced[int];  // read by the reduction in this pass
+
+  // Codes of the reduction's access source and scrubber state, which the testbench cannot import
+  localparam int ACCESS_FROM_REDUCTION = 1;
+  localparam int SCRUB_AWAITS_RESPONSE = 5;  // and 6 awaits the write-back
+
+  always @(posedge clk) begin
+    if (!rst_n || u_harness.dut.u_reduce.flush_i) begin
+      bucket_flipped.delete();
+      bucket_open.delete();
+      bucket_reduced.delete();
+    end else begin
+      if (u_harness.dut.u_reduce.pass_start_i) bucket_reduced.delete();
+      if (u_harness.dut.u_reduce.b_q.valid &&
+          int'(u_harness.dut.u_reduce.b_q.source) == ACCESS_FROM_REDUCTION)
+        bucket_reduced[int'(u_harness.dut.u_reduce.b_q.bucket)] = 1'b1;
+      if (u_harness.dut.u_reduce.u_bucket_ram.req_i && u_harness.dut.u_reduce.u_bucket_ram.we_i)
+        bucket_flipped.delete(int'(u_harness.dut.u_reduce.u_bucket_ram.addr_i));
+      if (u_harness.dut.u_reduce.landed_valid_o)
+        bucket_open.delete(int'(u_harness.dut.u_reduce.landed_bucket_o));
+      if (u_harness.dut.u_reduce.brd_valid_i && u_harness.dut.u_reduce.brd_ready_o)
+        bucket_open[int'(u_harness.dut.u_reduce.brd_bucket_i)] = 1'b1;
+    end
+  end
+
+  function automatic bit reduce_access_on(input int b);
+    if (u_harness.dut.u_reduce.grant.valid && u_harness.dut.u_reduce.grant.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.a_q.valid && u_harness.dut.u_reduce.a_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.b_q.valid && u_harness.dut.u_reduce.b_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.c_q.valid && u_harness.dut.u_reduce.c_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.d_q.valid && u_harness.dut.u_reduce.d_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.e_q.valid && u_harness.dut.u_reduce.e_q.bucket == b) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit scrub_holds(input int b);
+    return int'(u_harness.dut.u_reduce.scrub_state_q) >= SCRUB_AWAITS_RESPONSE &&
+        u_harness.dut.u_reduce.scrub_bucket_q == b;
+  endfunction
+
+  function automatic bit bucket_quiet(input int b);
+    if (!u_harness.dut.u_reduce.occupied_q[b]) return 1'b0;
+    if (bucket_flipped.exists(b) || bucket_open.exists(b) || bucket_reduced.exists(b)) return 1'b0;
+    if (reduce_access_on(b) || scrub_holds(b)) return 1'b0;
+    return !sched_busy(b) && sched_slot_quiet(b);
   endfunction
 `endif
 
@@ -710,6 +765,8 @@ module tb_gv_msm;
             entry = u_harness.dut.u_reduce.u_bucket_ram.mem[b];
           end
 
+          if (upsets[i].quiet && !bucket_quiet(b)) continue;
+
           // A follow-up upset must meet its bucket before the reduction reads it.
           if (upsets[i].follows && in_reduce)
             mismatch($sformatf(
@@ -721,6 +778,7 @@ module tb_gv_msm;
           entry[upsets[i].bit0] = ~entry[upsets[i].bit0];
           if (upsets[i].bit1 >= 0) entry[upsets[i].bit1] = ~entry[upsets[i].bit1];
           u_harness.dut.u_reduce.u_bucket_ram.mem[b] = entry;
+          bucket_flipped[b] = 1'b1;
           upset_applied(i, $sformatf(
                         "bucket=%0d occupied=%0d bits=%0d,%0d",
                         b,
@@ -1355,8 +1413,9 @@ module tb_gv_msm;
     upset.from_accum = n[3] == 1 || n[3] == 3;
     upset.follows = n[3] == 2;
     upset.after_inversion = n[3] == 3;
-    upset.by_cycle = n[4] == 1;
+    upset.by_cycle = n[4] == 1 || n[4] == 3;
     upset.by_share = n[4] == 2;
+    upset.quiet = n[4] == 3 || n[4] == 4;
     upset.n = n[5];
     upset.bucket = n[6];
     upset.client = n[7];
