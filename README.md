@@ -226,6 +226,3 @@ fixed in this version.
   `dv/coverage_waivers.txt`.
 - `make synth` at full size has not been run on the RTL that ships (see
   Measured results).
-- scrub_race_writeback fails its exact count of corrected words under
-  Verilator (9 against 10) and passes in the default simulator. It is listed
-  in `dv/tests/known_issues.txt` with its reason.
