@@ -97,6 +97,45 @@ Pass control
      - every unit, host
      - the unit holds no work of the pass and has no request or result in
        flight
+   * - ``total_changed``
+     - reduce, host
+     - level. The reduction of this pass has begun to change the total. Only
+       a pass start clears it, so a flush leaves it for the host to read
+
+The job controller in ``gv_host`` runs one pass per window from the top
+window down. A failed window is flushed and run again with ``pass_cfg.retry``
+and ``pass_cfg.restore`` set. ``retry`` marks the window's second attempt, whose
+failure ends the job with ``PERM_FAULT``. ``restore`` makes the join thread
+of the reduction copy the checkpoint to the total before the Horner step,
+where a pass without it copies the total to the checkpoint. Both are clear at
+the start of a job and after an accepted window.
+
+A pass time-out stops the pass through the same drain and flush as an
+abort, and then goes back to wait for the units to go idle, as a failed
+window does, instead of writing the record. A time-out on a first attempt
+sets ``retry``. It sets ``restore`` only when ``total_changed`` is high at
+the end of the flush, and a time-out before a pass leaves ``restore`` as it
+was. The host reads ``total_changed`` after the flush and not at the
+time-out, because the reduction runs on through the drain. ``total_changed``
+rises in a restore pass with the copy, and in any other pass with the Horner
+step. The join thread enters the Horner step only once every result of its
+copy has been written back, because a flush drops results still in flight,
+and a copy cut short that way would leave a torn checkpoint behind a raised
+flag.
+
+The failure flags of the scheduler, the batch inverter and the adder reach
+the job controller as well, registered once in ``gv_host``. One of them in a
+running pass stops it at once through the same drain and flush, with the
+same ``retry`` and ``restore`` rules as a time-out in a running pass, because
+a wrong handle, batch or slot can keep the pass from ending even with the
+time-out off. On a retry, such a stop and a time-out both end the job with
+``PERM_FAULT`` ahead of an abort.
+
+The time-out count also runs in the flush. A flush that does not reach idle
+in time ends the job with ``PERM_FAULT`` and leaves the units as they are.
+The controller then remembers that the engine may be busy, and the next job
+runs a drain and flush of its own between its descriptor checks and its
+first pass.
 
 Reads
 -----

@@ -136,6 +136,7 @@ module tb_gv_msm;
   int unsigned REG_RING_LOG2, REG_RING_HEAD, REG_RING_TAIL, REG_IRQ_STATUS, REG_IRQ_ENABLE;
   int unsigned REG_PERF_BUSY, REG_PERF_ADDS, REG_PERF_BATCHES, REG_PERF_SLOTS;
   int unsigned REG_SCRUB_CTRL, REG_SCRUB_INTERVAL, REG_CNT_ECC_CORR, REG_CNT_ECC_UNCORR;
+  int unsigned REG_PASS_TIMEOUT;
   int unsigned CTRL_ENABLE, CTRL_ABORT, STATUS_BUSY, STATUS_PFAULT, STATUS_WERR, STATUS_HALTED;
   int unsigned IRQ_DONE, IRQ_ERROR, IRQ_PFAULT, IRQ_WERR;
   int unsigned REC_RETRIES;
@@ -168,6 +169,7 @@ module tb_gv_msm;
     REG_PERF_SLOTS = header("PERF_SLOTS_LO");
     REG_SCRUB_CTRL = header("SCRUB_CTRL");
     REG_SCRUB_INTERVAL = header("SCRUB_INTERVAL");
+    REG_PASS_TIMEOUT = header("PASS_TIMEOUT");
     REG_CNT_ECC_CORR = header("CNT_ECC_CORR");
     REG_CNT_ECC_UNCORR = header("CNT_ECC_UNCORR");
     CTRL_ENABLE = header("CTRL_ENABLE");
@@ -303,6 +305,9 @@ module tb_gv_msm;
   int current_seq = -1;
   int passes_seen[int];
   int job_pass = -1;  // passes of the running job so far, retries included, minus one
+  int start_seq = -1;
+  int passes_started = 0;  // pass starts of the running job, timed-out passes included
+  int drops_due = 0;  // responses still to hide
   bit arrays_read[int];
   bit job_upset[int];  // an upset was applied during the job
   longint unsigned dring_base, cring_base;
@@ -912,6 +917,8 @@ module tb_gv_msm;
         accum_cycle = cycle;
         host_event(EV_ACCUM, current_seq, job_pass);
       end
+      // A pass stopped before its accumulation ended is rerun, and the rerun counts as a pass.
+      if (u_harness.dut.flush) pass_read_seen = 1'b0;
 `endif
     end else begin
       pass_read_seen = 1'b0;
@@ -1206,6 +1213,20 @@ module tb_gv_msm;
       mismatch($sformatf("SCRUB_CTRL reads %h, written %h", value, ctrl));
   endtask
 
+  // PASS TIME-OUT
+  // A case can lower PASS_TIMEOUT so that a hung pass ends within its watchdog. It is written
+  // before every phase, because a reset between phases restores the reset value.
+  bit pass_timeout_set = 1'b0;
+  int unsigned pass_timeout;
+
+  task automatic pass_timeout_write();
+    int unsigned value;
+    reg_write(REG_PASS_TIMEOUT, pass_timeout);
+    reg_read(REG_PASS_TIMEOUT, value);
+    if (value != pass_timeout)
+      mismatch($sformatf("PASS_TIMEOUT reads %h, written %h", value, pass_timeout));
+  endtask
+
   task automatic run_phase();
     int unsigned value, irq_bits, head, new_head, tail;
     int unsigned owed = 0;  // causes of completions whose bit has not been read yet
@@ -1231,6 +1252,7 @@ module tb_gv_msm;
     if (value != phase_log2) mismatch($sformatf("RING_LOG2 reads %0d", value));
     reg_write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_PFAULT | IRQ_WERR);
     if (phase_scrub) scrub_write(phase_scrub_ctrl, phase_scrub_interval);
+    if (pass_timeout_set) pass_timeout_write();
     reg_write(REG_CTRL, ctrl);
     reg_read(REG_RING_HEAD, head);
     reg_read(REG_RING_TAIL, tail);
@@ -1521,6 +1543,11 @@ module tb_gv_msm;
                         ));
         end
         "watchdog": code = $fscanf(fd, "%d", watchdog);
+        "timeout": begin
+          code = $fscanf(fd, "%d", pass_timeout);
+          if (code != 1) finish_test("bad timeout line in the case file");
+          pass_timeout_set = 1'b1;
+        end
         "event": begin
           code = $fscanf(fd, "%s", word);
           sched_required.push_back(word);
@@ -1649,6 +1676,7 @@ module tb_gv_msm;
           reg_read(REG_CNT_ECC_UNCORR, d[0]);
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
+          if (drops_due != 0) mismatch($sformatf("%0d responses were never hidden", drops_due));
           sched_events_check();
           read_pairs_check();
           finish_test("");
@@ -1794,6 +1822,133 @@ module tb_gv_msm;
       u_harness.dut.u_finv.u_out.store_q[row][FE+list[k].bit0] =
           ~u_harness.dut.u_finv.u_out.store_q[row][FE+list[k].bit0];
       record_upset_applied("inverse", row, list[k].bit0);
+    end
+  end
+`endif
+
+  // LOST RESPONSES
+  // +drop=KIND,SEQ,PASS,NTH[/KIND,SEQ,PASS,NTH ..] hides one response in pass PASS of job SEQ, as
+  // a result sent to the wrong bucket or context would, so that the pass never ends. KIND 0 hides
+  // the NTH bucket landing from the scheduler, KIND 1 the NTH bucket read of the reduction from
+  // its segment chain, and KIND 2 sends the NTH multiplier result of the adder to the context
+  // next to its own by flipping the low context bit of its tag. PASS counts every pass start of
+  // the job, retries and timed-out passes included.
+  localparam int DROP_LANDING = 0;
+  localparam int DROP_REDUCE_READ = 1;
+  localparam int DROP_ADDER_TAG = 2;
+  localparam int ADDER_CTX_BIT = 1;  // above the tag's parity bit
+  logic [FMUL_TAG_BITS-1:0] tag_forced;
+
+`ifndef GV_NETLIST
+  always @(posedge clk) begin
+    if (!rst_n || current_seq != start_seq) begin
+      start_seq = current_seq;
+      passes_started = 0;
+    end
+    if (rst_n && u_harness.dut.pass_start) passes_started++;
+  end
+
+  initial begin : drop_engine
+    string spec, piece;
+    int drop_kind[$], drop_seq[$], drop_pass[$], drop_nth[$];
+    int fields[4];
+    int read, start, count;
+    bit seen;
+
+    if ($value$plusargs("drop=%s", spec)) begin
+      start = 0;
+      for (int i = 0; i <= spec.len(); i++) begin
+        if (i == spec.len() || spec[i] == "/") begin
+          piece = spec.substr(start, i - 1);
+          read  = $sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]);
+          if (read != 4 || !(fields[0] inside {DROP_LANDING, DROP_REDUCE_READ, DROP_ADDER_TAG}) ||
+              fields[2] < 0 || fields[3] < 1)
+            finish_test($sformatf("bad +drop=%s", spec));
+          drop_kind.push_back(fields[0]);
+          drop_seq.push_back(fields[1]);
+          drop_pass.push_back(fields[2]);
+          drop_nth.push_back(fields[3]);
+          start = i + 1;
+        end
+      end
+      drops_due = drop_seq.size();
+      foreach (drop_seq[k]) begin
+        count = 0;
+        forever begin
+          @(negedge clk);
+          case (drop_kind[k])
+            DROP_LANDING: seen = u_harness.dut.landed_valid;
+            DROP_REDUCE_READ: seen = u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i;
+            default: seen = u_harness.dut.u_padd.mul_res_valid_i;
+          endcase
+          if (current_seq != drop_seq[k] || passes_started - 1 != drop_pass[k]) count = 0;
+          else if (seen) count++;
+          if (count == drop_nth[k]) break;
+        end
+        job_upset[current_seq] = 1'b1;
+        pass_upset = 1'b1;
+        if (drop_kind[k] == DROP_LANDING) begin
+          $display("UPSET job=%0d pass=%0d cycle=%0d landing of bucket %0d hidden from the scheduler",
+                   current_seq, drop_pass[k], cycle, u_harness.dut.landed_bucket);
+          force u_harness.dut.u_sched.landed_valid_i = 1'b0;
+          @(posedge clk);
+          #0 release u_harness.dut.u_sched.landed_valid_i;
+        end else if (drop_kind[k] == DROP_REDUCE_READ) begin
+          $display("UPSET job=%0d pass=%0d cycle=%0d bucket read %0d hidden from the reduction",
+                   current_seq, drop_pass[k], cycle, drop_nth[k]);
+          force u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i = 1'b0;
+          @(posedge clk);
+          #0 release u_harness.dut.u_reduce.u_engine.fetch_rsp_valid_i;
+        end else begin
+          // The adder's own tag checks would stop the run, so they are held off as for an upset.
+          if (!checks_held) $assertoff(0, u_harness.dut);
+          checks_held = 1'b1;
+          tag_forced = u_harness.dut.u_padd.mul_res_tag_i;
+          tag_forced[ADDER_CTX_BIT] = ~tag_forced[ADDER_CTX_BIT];
+          $display("UPSET job=%0d pass=%0d cycle=%0d adder result %0d sent to another context",
+                   current_seq, drop_pass[k], cycle, drop_nth[k]);
+          force u_harness.dut.u_padd.mul_res_tag_i = tag_forced;
+          @(posedge clk);
+          #0 release u_harness.dut.u_padd.mul_res_tag_i;
+        end
+        drops_due--;
+      end
+    end
+  end
+`endif
+
+  // HELD UNIT
+  // +idle_hold=SEQ,PASS,TIMEOUTS holds the multiplier's idle flag low from the window result of
+  // pass PASS of job SEQ until TIMEOUTS pass time-outs have fired, so that the job waits for idle
+  // before its next pass and, with TIMEOUTS above 1, through the flush that follows.
+`ifndef GV_NETLIST
+  initial begin : idle_hold_engine
+    string spec;
+    int fields[3];
+    int seen;
+
+    if ($value$plusargs("idle_hold=%s", spec)) begin
+      if ($sscanf(spec, "%d,%d,%d", fields[0], fields[1], fields[2]) != 3 || fields[1] < 0 ||
+          fields[2] < 1)
+        finish_test($sformatf("bad +idle_hold=%s", spec));
+      forever begin
+        @(negedge clk);
+        if (rst_n && current_seq == fields[0] && passes_started - 1 == fields[1] &&
+            u_harness.dut.win_done)
+          break;
+      end
+      job_upset[current_seq] = 1'b1;
+      $display("UPSET job=%0d pass=%0d cycle=%0d multiplier held busy", current_seq, fields[1],
+               cycle);
+      force u_harness.dut.fmul_idle = 1'b0;
+      seen = 0;
+      while (seen < fields[2]) begin
+        @(negedge clk);
+        if (u_harness.dut.u_host.timeout) seen++;
+      end
+      $display("NOTE job=%0d cycle=%0d multiplier released after %0d time-outs", current_seq,
+               cycle, seen);
+      release u_harness.dut.fmul_idle;
     end
   end
 `endif

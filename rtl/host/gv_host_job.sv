@@ -27,12 +27,17 @@ module gv_host_job
     output logic                     werr_o,
     output logic                     pfault_o,
     output logic                     retry_o,
+    output logic                     timeout_o,
 
     // PASS CONTROL
-    output logic      pass_start_o,
-    output pass_cfg_t pass_cfg_o,
-    output logic      flush_o,
-    input  logic      units_idle_i,
+    output logic             pass_start_o,
+    output pass_cfg_t        pass_cfg_o,
+    output logic             flush_o,
+    input  logic             units_idle_i,
+    input  logic      [31:0] pass_timeout_i,
+    input  logic             progress_i,
+    input  logic             total_changed_i,
+    input  logic             unit_fail_i,
 
     // DESCRIPTOR READS
     output logic     desc_req_valid_o,
@@ -127,9 +132,11 @@ module gv_host_job
 
   // WINDOW LOOP
   logic [WINDOW_IDX_BITS-1:0] window_q, window_next;
-  logic check_curve_q, total_init_q, convert_q, retry_q;
+  logic check_curve_q, total_init_q, convert_q, retry_q, restore_q;
   logic [RETRY_BITS-1:0] retries_q;
   logic abort_q, pass_start_q, flush_q;
+  logic rerun_q, run_stop_q;  // stop that returns to PASS_WAIT for a retry
+  logic preflush_q, unclean_q;  // flush before the first pass, left busy by a flush time-out
 
   assign window_next = window_q - 1'b1;
 
@@ -137,9 +144,33 @@ module gv_host_job
   job_status_e status_q;
   reason_e reason_q;
   logic [INDEX_BITS-1:0] index_q;
-  logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q;
+  logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q;
   logic [FE-1:0] result_x_q, result_y_q;
   logic result_inf_q;
+
+  // PASS TIME-OUT
+  // The count restarts on every move between PASS_WAIT, PASS_RUN and FLUSH,
+  // and the first cycle in the new state never times out, so that a count
+  // left from the other state cannot end it. A flush counts every cycle,
+  // because products still leave the multiplier while it runs.
+  job_state_e stall_state_q;
+  logic [31:0] stall_q;
+  logic stalling, timeout_fire;
+
+  assign stalling = (state_q inside {JOB_PASS_WAIT, JOB_PASS_RUN, JOB_FLUSH}) &&
+      (state_q == stall_state_q);
+  assign timeout_fire = stalling && (pass_timeout_i != '0) && (stall_q >= pass_timeout_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+      stall_state_q <= JOB_IDLE;
+    end else begin
+      stall_state_q <= state_q;
+      if (!stalling || (progress_i && (state_q != JOB_FLUSH))) stall_q <= '0;
+      else if (stall_q != '1) stall_q <= stall_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,10 +193,15 @@ module gv_host_job
       total_init_q <= 1'b0;
       convert_q <= 1'b0;
       retry_q <= 1'b0;
+      restore_q <= 1'b0;
       retries_q <= '0;
       abort_q <= 1'b0;
       pass_start_q <= 1'b0;
       flush_q <= 1'b0;
+      rerun_q <= 1'b0;
+      run_stop_q <= 1'b0;
+      preflush_q <= 1'b0;
+      unclean_q <= 1'b0;
       status_q <= ST_OK;
       reason_q <= RSN_NONE;
       index_q <= '0;
@@ -174,6 +210,7 @@ module gv_host_job
       werr_q <= 1'b0;
       pfault_q <= 1'b0;
       retry_evt_q <= 1'b0;
+      timeout_evt_q <= 1'b0;
     end else begin
       pass_start_q <= 1'b0;
       done_ok_q <= 1'b0;
@@ -181,6 +218,7 @@ module gv_host_job
       werr_q <= 1'b0;
       pfault_q <= 1'b0;
       retry_evt_q <= 1'b0;
+      timeout_evt_q <= 1'b0;
 
       // An abort is held for the job that is running when it is written.
       if (abort_i) abort_q <= 1'b1;
@@ -196,7 +234,7 @@ module gv_host_job
           // The halt reaches halted_i a cycle after the job ends, so the job's
           // own fault pulses also hold the fetch.
           if (enable_i && !halted_i && !pfault_q && !werr_q &&
-              ((head_q & ring_mask_i) != ring_tail_i)) begin
+              ((head_q & ring_mask_i) != (ring_tail_i & ring_mask_i))) begin
             state_q <= JOB_DESC_ADDR;
           end
         end
@@ -241,6 +279,9 @@ module gv_host_job
           total_init_q <= 1'b1;
           convert_q <= (top_window_q == first_window);
           retry_q <= 1'b0;
+          restore_q <= 1'b0;
+          rerun_q <= 1'b0;
+          preflush_q <= 1'b0;
           if (desc_error_q) begin
             status_q <= ST_DESC_ERROR;
             state_q  <= JOB_RECORD_REQ;
@@ -265,6 +306,9 @@ module gv_host_job
           end else if (abort_q) begin
             status_q <= ST_ABORTED;
             state_q  <= JOB_DRAIN;
+          end else if (unclean_q) begin
+            preflush_q <= 1'b1;
+            state_q <= JOB_DRAIN;
           end else begin
             state_q <= JOB_PASS_WAIT;
           end
@@ -277,12 +321,23 @@ module gv_host_job
             reason_q <= bad_reason_i;
             index_q  <= bad_index_i;
             state_q  <= JOB_DRAIN;
+          end else if (timeout_fire && retry_q && !units_idle_i) begin
+            timeout_evt_q <= 1'b1;
+            status_q <= ST_PERM_FAULT;
+            state_q <= JOB_DRAIN;
           end else if (abort_q) begin
             status_q <= ST_ABORTED;
             state_q  <= JOB_DRAIN;
           end else if (units_idle_i) begin
             pass_start_q <= 1'b1;
             state_q <= JOB_PASS_RUN;
+          end else if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            rerun_q <= 1'b1;
+            run_stop_q <= 1'b0;
+            retries_q <= retries_q + 1'b1;
+            retry_evt_q <= 1'b1;
+            state_q <= JOB_DRAIN;
           end
         end
 
@@ -303,6 +358,7 @@ module gv_host_job
                   check_curve_q <= 1'b0;
                   total_init_q <= 1'b0;
                   retry_q <= 1'b0;
+                  restore_q <= 1'b0;
                   state_q <= JOB_PASS_WAIT;
                 end
               end
@@ -313,10 +369,16 @@ module gv_host_job
                 end else begin
                   // A retried first pass checks the curve again, because a
                   // landing parity error leaves later elements unchecked.
+                  // The units are flushed before the retry, because a result
+                  // sent to the wrong slot context leaves the adder's free
+                  // list wrong even when the pass ends.
                   retry_q <= 1'b1;
+                  restore_q <= 1'b1;
                   retries_q <= retries_q + 1'b1;
                   retry_evt_q <= 1'b1;
-                  state_q <= JOB_PASS_WAIT;
+                  rerun_q <= 1'b1;
+                  run_stop_q <= 1'b0;
+                  state_q <= JOB_DRAIN;
                 end
               end
               default: begin
@@ -324,9 +386,32 @@ module gv_host_job
                 state_q  <= JOB_DRAIN;
               end
             endcase
+          end else if (unit_fail_i) begin
+            // A wrong handle, batch or slot can keep the pass from ending, so
+            // a failure seen by a unit stops it at once.
+            state_q <= JOB_DRAIN;
+            if (retry_q) begin
+              status_q <= ST_PERM_FAULT;
+            end else begin
+              rerun_q <= 1'b1;
+              run_stop_q <= 1'b1;
+              retries_q <= retries_q + 1'b1;
+              retry_evt_q <= 1'b1;
+            end
+          end else if (timeout_fire && retry_q) begin
+            timeout_evt_q <= 1'b1;
+            status_q <= ST_PERM_FAULT;
+            state_q <= JOB_DRAIN;
           end else if (abort_q) begin
             status_q <= ST_ABORTED;
             state_q  <= JOB_DRAIN;
+          end else if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            rerun_q <= 1'b1;
+            run_stop_q <= 1'b1;
+            retries_q <= retries_q + 1'b1;
+            retry_evt_q <= 1'b1;
+            state_q <= JOB_DRAIN;
           end
         end
 
@@ -338,9 +423,34 @@ module gv_host_job
           end
         end
 
+        // The reduction holds total_changed_i through the flush. A pass
+        // stopped after it had begun to change the total reruns from the
+        // checkpoint, and one stopped before that keeps the total it started
+        // with.
         JOB_FLUSH: begin
           if (units_idle_i) begin
+            flush_q   <= 1'b0;
+            unclean_q <= 1'b0;
+            if (rerun_q) begin
+              rerun_q   <= 1'b0;
+              retry_q   <= 1'b1;
+              restore_q <= restore_q || (run_stop_q && total_changed_i);
+              state_q   <= JOB_PASS_WAIT;
+            end else if (preflush_q) begin
+              preflush_q <= 1'b0;
+              state_q <= JOB_PASS_WAIT;
+            end else begin
+              state_q <= JOB_RECORD_REQ;
+            end
+          end else if (timeout_fire) begin
+            // The units keep their state, so the next job flushes again
+            // before its first pass.
             flush_q <= 1'b0;
+            unclean_q <= 1'b1;
+            rerun_q <= 1'b0;
+            preflush_q <= 1'b0;
+            timeout_evt_q <= 1'b1;
+            status_q <= ST_PERM_FAULT;
             state_q <= JOB_RECORD_REQ;
           end
         end
@@ -426,6 +536,7 @@ module gv_host_job
   assign pass_cfg_o.total_init = total_init_q;
   assign pass_cfg_o.convert = convert_q;
   assign pass_cfg_o.retry = retry_q;
+  assign pass_cfg_o.restore = restore_q;
 
   assign ring_head_o = head_q;
   assign busy_o = (state_q != JOB_IDLE);
@@ -434,6 +545,7 @@ module gv_host_job
   assign werr_o = werr_q;
   assign pfault_o = pfault_q;
   assign retry_o = retry_evt_q;
+  assign timeout_o = timeout_evt_q;
 
   // UNUSED FIELDS
   logic unused_beat;
@@ -454,6 +566,31 @@ module gv_host_job
       window_in_range,
       (state_q == JOB_PASS_RUN) |-> ((window_q < WINDOW_IDX_BITS'(NW)) && (window_q >= first_window)))
   `GV_ASSERT(head_in_ring, busy_o |-> ((head_q & ~active_mask_q) == '0))
+  `GV_ASSERT(timeout_in_pass,
+             timeout_o |-> (stall_state_q inside {JOB_PASS_WAIT, JOB_PASS_RUN, JOB_FLUSH}))
+  `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
+  `GV_ASSERT(rerun_in_stop, rerun_q |-> (state_q inside {JOB_DRAIN, JOB_FLUSH}))
+  `GV_ASSERT(rerun_ok, rerun_q |-> (status_q == ST_OK))
+  `GV_ASSERT(rerun_after_failure, $rose(rerun_q) |-> (retry_q || timeout_o || $past(unit_fail_i)))
+  `GV_ASSERT(rerun_once, $rose(rerun_q) |-> !$past(retry_q))
+  `GV_ASSERT(preflush_alone, preflush_q |-> (!rerun_q && (state_q inside {JOB_DRAIN, JOB_FLUSH})))
+  `GV_ASSERT(
+      rerun_returns,
+      (rerun_q && (state_q == JOB_FLUSH) && units_idle_i) |=> ((state_q == JOB_PASS_WAIT) && retry_q))
+  `GV_ASSERT(restore_only_with_retry, pass_cfg_o.restore |-> pass_cfg_o.retry)
   `GV_ASSERT_KNOWN(state_known, state_q)
+
+`ifdef GV_ASSERT_ON
+  // Stops that end the job
+  logic flush_timed_out, retry_stopped;
+
+  assign flush_timed_out = (state_q == JOB_FLUSH) && !units_idle_i && timeout_fire;
+  assign retry_stopped = (state_q == JOB_PASS_RUN) && retry_q && !bad_valid_i && !win_done_i &&
+      (unit_fail_i || timeout_fire);
+
+  `GV_ASSERT(flush_timeout_faults,
+             flush_timed_out |=> ((state_q == JOB_RECORD_REQ) && (status_q == ST_PERM_FAULT)))
+  `GV_ASSERT(retry_stop_faults, retry_stopped |=> (status_q == ST_PERM_FAULT))
+`endif
 
 endmodule
