@@ -29,7 +29,9 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         record write is answered with an error (decimal)
   rate SEQ MIN                          least accumulation rate of its passes after the first
   event NAME                            a scheduler event that the case must reach (entry_wait,
-                                        store_full, pair_mismatch, bucket_mismatch, parity_error)
+                                        store_full, pair_mismatch, bucket_mismatch, parity_error,
+                                        result_full for a full pair result buffer, adder_stall for
+                                        an adder result held back by it)
   upset SEQ PASS TARGET FROM MODE N BUCKET CLIENT BIT0 BIT1
                                         one upset in pass PASS of job SEQ, retries counted as
                                         passes; TARGET 1 for a multiplier result, 0 for a bucket
@@ -48,7 +50,10 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         MODE 0 takes the N-th write of BUCKET or the N-th result of
                                         CLIENT, MODE 1 the first chance N cycles on, MODE 2 (MUL
                                         only) the result at N per mille of the reduction results
-                                        of the last clean pass of the same window; BUCKET -1-K
+                                        of the last clean pass of the same window, MODE 3 and 4
+                                        (bucket entry only) as 1 and 0 but at the first chance
+                                        on which the bucket is quiet, so that the next access of
+                                        the entry is a read and finds the upset; BUCKET -1-K
                                         takes the K-th occupied bucket, CLIENT -1 any client; BIT1
                                         -1 for one bit (decimal)
   act KIND SEQ PASS EVENT DELAY HOLD VALUE
@@ -388,6 +393,10 @@ class CaseWriter:
             mode, count = (1, upset["cycle"]) if by_cycle else (0, upset.get("nth"))
             if "share" in upset:
                 mode, count = 2, upset["share"]
+            if upset.get("quiet"):
+                if target != 0 or mode == 2 or origin == 2:
+                    raise ValueError("only a bucket upset by cycle or write can wait for quiet")
+                mode = 3 if by_cycle else 4
             if (mode == 2 or origin == 3) and target != 1:
                 raise ValueError("only a multiplier upset takes a share or an inversion")
             if origin == 3:

@@ -425,6 +425,7 @@ module tb_gv_msm;
     bit follows;  // N cycles after the upset listed before it, on its bucket
     bit by_cycle;  // N is a cycle offset, else the N-th write or result
     bit by_share;  // N per mille of a clean pass's reduction results
+    bit quiet;  // a bucket upset waits for its bucket to be quiet
     bit after_inversion;  // results counted after single inversion BUCKET of the pass
     int n;
     int bucket;  // -1 - K picks the K-th occupied bucket, modulo their number
@@ -545,6 +546,60 @@ module tb_gv_msm;
   function automatic bit sched_busy(input int b);
     return u_harness.dut.u_sched.u_table.u_busy.busy_q[b>>SCHED_BANK_BITS][b%(1<<SCHED_BANK_BITS)];
   endfunction
+
+  // QUIET BUCKETS
+  // A quiet bucket is occupied, holds the entry of its last write with no upset in it, and has
+  // no access in the reduction's access pipeline, no pending scrub write-back, no scheduler read
+  // that waits for its write and no read of the reduction yet. The next access of a quiet bucket
+  // is a read, so an upset placed there is found by the first read of a clean entry.
+  bit bucket_flipped[int];  // an upset since the last write of the bucket
+  bit bucket_open[int];  // a scheduler read whose write has not landed
+  bit bucket_reduced[int];  // read by the reduction in this pass
+
+  // Codes of the reduction's access source and scrubber state, which the testbench cannot import
+  localparam int ACCESS_FROM_REDUCTION = 1;
+  localparam int SCRUB_AWAITS_RESPONSE = 5;  // and 6 awaits the write-back
+
+  always @(posedge clk) begin
+    if (!rst_n || u_harness.dut.u_reduce.flush_i) begin
+      bucket_flipped.delete();
+      bucket_open.delete();
+      bucket_reduced.delete();
+    end else begin
+      if (u_harness.dut.u_reduce.pass_start_i) bucket_reduced.delete();
+      if (u_harness.dut.u_reduce.b_q.valid &&
+          int'(u_harness.dut.u_reduce.b_q.source) == ACCESS_FROM_REDUCTION)
+        bucket_reduced[int'(u_harness.dut.u_reduce.b_q.bucket)] = 1'b1;
+      if (u_harness.dut.u_reduce.u_bucket_ram.req_i && u_harness.dut.u_reduce.u_bucket_ram.we_i)
+        bucket_flipped.delete(int'(u_harness.dut.u_reduce.u_bucket_ram.addr_i));
+      if (u_harness.dut.u_reduce.landed_valid_o)
+        bucket_open.delete(int'(u_harness.dut.u_reduce.landed_bucket_o));
+      if (u_harness.dut.u_reduce.brd_valid_i && u_harness.dut.u_reduce.brd_ready_o)
+        bucket_open[int'(u_harness.dut.u_reduce.brd_bucket_i)] = 1'b1;
+    end
+  end
+
+  function automatic bit reduce_access_on(input int b);
+    if (u_harness.dut.u_reduce.grant.valid && u_harness.dut.u_reduce.grant.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.a_q.valid && u_harness.dut.u_reduce.a_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.b_q.valid && u_harness.dut.u_reduce.b_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.c_q.valid && u_harness.dut.u_reduce.c_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.d_q.valid && u_harness.dut.u_reduce.d_q.bucket == b) return 1'b1;
+    if (u_harness.dut.u_reduce.e_q.valid && u_harness.dut.u_reduce.e_q.bucket == b) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit scrub_holds(input int b);
+    return int'(u_harness.dut.u_reduce.scrub_state_q) >= SCRUB_AWAITS_RESPONSE &&
+        u_harness.dut.u_reduce.scrub_bucket_q == b;
+  endfunction
+
+  function automatic bit bucket_quiet(input int b);
+    if (!u_harness.dut.u_reduce.occupied_q[b]) return 1'b0;
+    if (bucket_flipped.exists(b) || bucket_open.exists(b) || bucket_reduced.exists(b)) return 1'b0;
+    if (reduce_access_on(b) || scrub_holds(b)) return 1'b0;
+    return !sched_busy(b) && sched_slot_quiet(b);
+  endfunction
 `endif
 
   // SCHEDULER EVENTS
@@ -559,6 +614,10 @@ module tb_gv_msm;
       if (u_harness.dut.u_sched.u_table.do_wait_entry) sched_events["entry_wait"]++;
       if (u_harness.dut.u_sched.store_full) sched_events["store_full"]++;
       if (u_harness.dut.u_sched.parity_error) sched_events["parity_error"]++;
+      if (!u_harness.dut.u_sched.u_table.result_ready) sched_events["result_full"]++;
+      if (u_harness.dut.u_padd.out_valid_q && !u_harness.dut.u_padd.out_fire &&
+          !u_harness.dut.u_padd.flush_i)
+        sched_events["adder_stall"]++;
       if (int'(u_harness.dut.u_sched.u_table.u_store.never_used_q) -
           int'(u_harness.dut.u_sched.u_table.u_store.free_count) > store_peak)
         store_peak = int'(u_harness.dut.u_sched.u_table.u_store.never_used_q) -
@@ -583,6 +642,31 @@ module tb_gv_msm;
     foreach (sched_required[i])
     if (!sched_events.exists(sched_required[i]))
       mismatch($sformatf("scheduler event %s was never seen", sched_required[i]));
+  endfunction
+
+  // BACK-TO-BACK ARRAY READS
+  // +read_pairs_min=N fails the run unless at least N scalar or point read requests are
+  // accepted on the cycle right after another one. A case that sets it runs with no
+  // backpressure, so that the fetch is the only limit on the request rate.
+  int read_pairs_min = -1;
+  int read_pairs = 0;
+  bit array_read_last = 1'b0;
+
+  initial void'($value$plusargs("read_pairs_min=%d", read_pairs_min));
+
+  always @(posedge clk) begin
+    automatic bit array_read = rst_n && u_harness.m_arvalid && u_harness.m_arready &&
+        (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT);
+    if (array_read && array_read_last) read_pairs++;
+    array_read_last <= array_read;
+  end
+
+  function automatic void read_pairs_check();
+    if (read_pairs_min < 0) return;
+    $display("METRIC reads back_to_back=%0d", read_pairs);
+    if (read_pairs < read_pairs_min)
+      mismatch($sformatf("%0d array read requests followed another in the next cycle, the case needs %0d",
+                         read_pairs, read_pairs_min));
   endfunction
 
 `ifndef GV_NETLIST
@@ -717,6 +801,8 @@ module tb_gv_msm;
             entry = u_harness.dut.u_reduce.u_bucket_ram.mem[b];
           end
 
+          if (upsets[i].quiet && !bucket_quiet(b)) continue;
+
           // A follow-up upset must meet its bucket before the reduction reads it.
           if (upsets[i].follows && in_reduce)
             mismatch($sformatf(
@@ -728,6 +814,7 @@ module tb_gv_msm;
           entry[upsets[i].bit0] = ~entry[upsets[i].bit0];
           if (upsets[i].bit1 >= 0) entry[upsets[i].bit1] = ~entry[upsets[i].bit1];
           u_harness.dut.u_reduce.u_bucket_ram.mem[b] = entry;
+          bucket_flipped[b] = 1'b1;
           upset_applied(i, $sformatf(
                         "bucket=%0d occupied=%0d bits=%0d,%0d",
                         b,
@@ -1386,8 +1473,9 @@ module tb_gv_msm;
     upset.from_accum = n[3] == 1 || n[3] == 3;
     upset.follows = n[3] == 2;
     upset.after_inversion = n[3] == 3;
-    upset.by_cycle = n[4] == 1;
+    upset.by_cycle = n[4] == 1 || n[4] == 3;
     upset.by_share = n[4] == 2;
+    upset.quiet = n[4] == 3 || n[4] == 4;
     upset.n = n[5];
     upset.bucket = n[6];
     upset.client = n[7];
@@ -1608,6 +1696,7 @@ module tb_gv_msm;
           $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
           if (drops_due != 0) mismatch($sformatf("%0d responses were never hidden", drops_due));
           sched_events_check();
+          read_pairs_check();
           finish_test("");
           break;
         end
@@ -1664,6 +1753,93 @@ module tb_gv_msm;
         $display("UPSET job=%0d pass=%0d cycle=%0d adder metadata row=%0d bit=%0d", current_seq,
                  job_pass, cycle, row, upset_bit[k]);
       end
+    end
+  end
+`endif
+
+  // DENOMINATOR AND INVERSE RECORD UPSETS
+  // +den_upset=SEQ,PASS,NTH,BIT[/..] flips bit BIT of the record (parity, count, slot, batch, then
+  // kind, from bit 0) of the NTH denominator that pass PASS of job SEQ puts into the scheduler's
+  // denominator queue. +inv_upset=SEQ,PASS,NTH,BIT[/..] does the same to the NTH inverse in the
+  // inverter's output queue (last, slot, batch, then parity, from bit 0). The bit flips at the
+  // falling edge after the write, while the entry is still queued.
+  localparam int DEN_RECORD_BITS = $bits(den_meta_t);
+  localparam int INV_RECORD_BITS = $bits(inv_meta_t) + 1;
+
+  typedef struct {
+    int seq;
+    int pass;
+    int nth;
+    int bit0;
+  } record_upset_t;
+
+  task automatic parse_record_upsets(input string name, input int width,
+                                     output record_upset_t list[$]);
+    string spec, piece;
+    int fields[4];
+    int start;
+    list.delete();
+    if (!$value$plusargs({name, "=%s"}, spec)) return;
+    start = 0;
+    for (int i = 0; i <= spec.len(); i++) begin
+      if (i == spec.len() || spec[i] == "/") begin
+        piece = spec.substr(start, i - 1);
+        if ($sscanf(piece, "%d,%d,%d,%d", fields[0], fields[1], fields[2], fields[3]) != 4 ||
+            fields[2] < 1 || fields[3] < 0 || fields[3] >= width)
+          finish_test($sformatf("bad +%s=%s", name, spec));
+        list.push_back('{seq: fields[0], pass: fields[1], nth: fields[2], bit0: fields[3]});
+        start = i + 1;
+      end
+    end
+  endtask
+
+  function automatic void record_upset_applied(input string what, input int row, input int bit0);
+    if (!checks_held) $assertoff(0, u_harness.dut);
+    checks_held = 1'b1;
+    job_upset[current_seq] = 1'b1;
+    pass_upset = 1'b1;
+    $display("UPSET job=%0d pass=%0d cycle=%0d %s record row=%0d bit=%0d", current_seq, job_pass,
+             cycle, what, row, bit0);
+  endfunction
+
+`ifndef GV_NETLIST
+  initial begin : den_upset_engine
+    record_upset_t list[$];
+    int count, row;
+    parse_record_upsets("den_upset", DEN_RECORD_BITS, list);
+    foreach (list[k]) begin
+      count = 0;
+      forever begin
+        @(negedge clk);
+        if (current_seq != list[k].seq || job_pass != list[k].pass) count = 0;
+        else if (u_harness.dut.u_sched.u_batch.u_den_fifo.push) count++;
+        if (count == list[k].nth) break;
+      end
+      row = int'(u_harness.dut.u_sched.u_batch.u_den_fifo.wr_ptr_q);
+      @(negedge clk);
+      u_harness.dut.u_sched.u_batch.u_den_fifo.store_q[row][FE+list[k].bit0] =
+          ~u_harness.dut.u_sched.u_batch.u_den_fifo.store_q[row][FE+list[k].bit0];
+      record_upset_applied("denominator", row, list[k].bit0);
+    end
+  end
+
+  initial begin : inv_upset_engine
+    record_upset_t list[$];
+    int count, row;
+    parse_record_upsets("inv_upset", INV_RECORD_BITS, list);
+    foreach (list[k]) begin
+      count = 0;
+      forever begin
+        @(negedge clk);
+        if (current_seq != list[k].seq || job_pass != list[k].pass) count = 0;
+        else if (u_harness.dut.u_finv.u_out.push) count++;
+        if (count == list[k].nth) break;
+      end
+      row = int'(u_harness.dut.u_finv.u_out.wr_ptr_q);
+      @(negedge clk);
+      u_harness.dut.u_finv.u_out.store_q[row][FE+list[k].bit0] =
+          ~u_harness.dut.u_finv.u_out.store_q[row][FE+list[k].bit0];
+      record_upset_applied("inverse", row, list[k].bit0);
     end
   end
 `endif
