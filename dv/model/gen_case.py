@@ -404,16 +404,13 @@ class CaseWriter:
             self.emit("upset", seq, upset["pass"], target, origin, mode, count, bucket,
                       upset.get("client", -1), bits[0], bits[1] if len(bits) > 1 else -1)
 
-    def write_stalls(self, seq, job, slot, point_base, scalar_base):
-        """A stall holds the burst that carries one element in one pass, or the job's descriptor
-        read. The memory counts the reads of each address over the run. Arrays lie in a region of
-        their own job, so PASS is the pass index as long as every earlier pass read the burst. For
-        a descriptor, PASS counts the earlier reads of its ring slot."""
+    def write_stalls(self, seq, job, point_base, scalar_base):
+        """A stall holds the burst that carries one element in one pass. The memory counts the
+        reads of each address over the run, and the arrays lie in a region of their own job, so
+        PASS is the pass index as long as every earlier pass read the burst."""
         for stall in job.get("stalls", []):
-            element = stall.get("element", 0)
-            if stall["region"] == "desc":
-                addr = DRING_BASE + 64 * slot
-            elif stall["region"] == "scalar":
+            element = stall["element"]
+            if stall["region"] == "scalar":
                 addr = scalar_base + mm.ARRAY_ALIGN * (element // 16)
             else:
                 addr = point_base + mm.ARRAY_ALIGN * (element * self.eng.pb * 32 // mm.ARRAY_ALIGN)
@@ -521,7 +518,7 @@ class CaseWriter:
         if "rate_target" in job:
             self.emit("rate", seq, job["rate_target"])
         self.write_upsets(seq, job, passes)
-        self.write_stalls(seq, job, slot, point_base, scalar_base)
+        self.write_stalls(seq, job, point_base, scalar_base)
         if "retries" in job:
             self.emit("retries", seq, job["retries"])
         self.emit("record", seq, f"{mask0:x}", *[f"{beat:064x}" for beat in beats_of(record)])
