@@ -12,6 +12,15 @@ of the plan and the requirements, made after the design was built, and each
 was checked against the RTL with the cases named. DR9, DR10 and DR12 held
 for the plan as written, and the design already handled them.
 
+DR13 to DR19 come from the review of two later changes to the architecture,
+the pass time-out and the parity on the denominator records, made on their
+plans before the second version of each was built. The reviewer also worked
+a time-out in every phase of a pass and of its retry, during the checkpoint
+copy, the Horner step and the conversion, in jobs of one and of many
+windows, and found that the split of the retry and restore flags keeps the
+total in each of them. DR20 was found by a probe while the time-out was
+built.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 28 24
@@ -173,3 +182,81 @@ for the plan as written, and the design already handled them.
      - fetch_end_count1_toy64, fetch_end_count1_bls, fetch_end_counts_toy64,
        fetch_end_counts_bls, fetch_end_toy128, with only the array bytes
        mapped
+   * - DR13
+     - A retried pass hangs and the count of idle cycles stands at 600,000
+       when the host writes PASS_TIMEOUT = 100,000. A time-out that fires only
+       when the count equals the value would then wait for the count to wrap,
+       about 10 s, or forever with a saturating count.
+     - major
+     - The time-out fires when the count is at or above PASS_TIMEOUT, and
+       the count saturates.
+     - timeout_write_at_once (the value lowered below and above the count
+       during a stall)
+   * - DR14
+     - PASS_TIMEOUT = 1,000 with a one-window job, whose conversion runs a
+       single inversion of 1,170 cycles with no product and no read beat, or
+       PASS_TIMEOUT = 20,000 with 16-bit windows, whose reduction reads
+       32,768 empty buckets with no product. Every pass times out twice and a
+       valid job ends as a permanent fault.
+     - minor
+     - A nonzero value below 65,536 is stored as 65,536, and the interface
+       specification states why.
+     - regs_access (the floor, also after a partial strobe),
+       timeout_stall_below
+   * - DR15
+     - A window fails once and its retry hangs. The count reaches
+       PASS_TIMEOUT in the cycle that an abort is written. With the abort
+       ranked first, the job ends ABORTED and the permanent fault is lost.
+     - minor
+     - A time-out or a stop on a unit error of a window that is already a
+       retry ranks with the window result, above the abort.
+     - the job controller's assertion retry_stop_faults. No case can place
+       an abort in that exact cycle from the host
+   * - DR16
+     - A flush after a time-out never ends because a unit stays busy, for
+       example a reduction thread waiting for a result that an upset sent
+       elsewhere. The job waits for the flush forever.
+     - minor
+     - The count also runs during the flush. A flush that is not done within
+       PASS_TIMEOUT ends the job with PERM_FAULT and writes its record, and
+       the next job flushes again before its first pass.
+     - timeout_flush_perm
+   * - DR17
+     - The plan did not say how a time-out counts in CNT_TIMEOUT, CNT_RETRY,
+       the record and CNT_PFAULT, in particular one while the job waits for
+       idle or one dropped for an abort, so no test could predict them.
+     - minor
+     - The interface specification states the counting rules.
+     - timeout_stall_retry, timeout_stall_perm_fault, timeout_wait_idle,
+       timeout_abort_in_drain, timeout_later_windows
+   * - DR18
+     - The slot count of a close record, the batch of a slot record or the
+       slot of an inverse record flips. The parity check flags the window,
+       but the batch can never complete, so the pass ends only by the
+       time-out, 2.6 ms later at the reset value, and never with the time-out
+       turned off.
+     - major
+     - A parity or code error seen by the scheduler, the inverter or the
+       adder stops the pass at once, as a time-out does, and the window is
+       retried.
+     - upset_den_parity, stop_unit_fail_hang, timeout_off_adder_context,
+       timeout_off_padd_meta, timeout_off_sched_parity (the last four with
+       the time-out turned off)
+   * - DR19
+     - The slot and the last flag of an inverse are made by the inverter's
+       counters and travel in the multiplier's tag, so a flipped counter or
+       tag bit gives a well-formed inverse for the wrong slot, which no
+       parity check sees.
+     - minor
+     - Not fixed. The wrong inverse gives a point off the curve, which the
+       acceptance test fails, or a batch that never retires, which the
+       time-out ends. Listed in the README's known issues.
+     - no case flips these counters or tags
+   * - DR20
+     - An upset sends one adder result to the wrong slot context. The window
+       fails its check and is retried, but the adder's list of free contexts
+       stays wrong after the pass ends, and the next job, which has no upset,
+       returns a wrong sum as good.
+     - blocker
+     - Every unit is flushed before a retry, as on a stop.
+     - retry_adder_context (the next job must match the model)
