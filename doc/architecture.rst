@@ -92,7 +92,7 @@ Pass control
      - level. While it is high every unit drops the work of the pass and
        takes no new input. A multiplier request that was already offered
        stays until it is accepted, and its result is dropped. The host holds
-       the flush until every unit reports idle
+       the flush until every unit reports idle or the flush times out
    * - ``*_idle``
      - every unit, host
      - the unit holds no work of the pass and has no request or result in
@@ -286,6 +286,8 @@ it.
      - ``den_meta_t``. ``DEN_SLOT`` carries the slot's nonzero denominator,
        with the slots of a batch numbered from 0 in order. ``DEN_CLOSE``
        closes the batch with its slot count, after its last ``DEN_SLOT``.
+       Each record carries an even parity bit, set where the scheduler makes
+       it and checked where gv_finv takes it.
        gv_finv stores every denominator as it arrives and takes one in every
        cycle outside a flush, so the scheduler is never held up while it has
        a free context. The forward products run behind the older work, and a
@@ -299,7 +301,9 @@ it.
      - finv, padd
      - ``inv_meta_t`` (batch, slot, last) and the inverse of the slot's
        denominator, in any order within a batch. ``last`` marks the final
-       inverse of the batch
+       inverse of the batch. The output queue holds one parity bit over the
+       context's stored batch parity, the slot and ``last``, checked when the
+       adder takes the inverse
    * - ``pair``
      - padd, sched
      - the result of a pair addition for the collision entry that it names.
@@ -315,10 +319,12 @@ it.
      - one-cycle pulse. The input is exhausted, the scheduler and collision
        store are empty, every batch is free and every bucket write has landed
    * - ``sched_fail``, ``finv_fail``, ``padd_fail``
-     - sched, finv, padd to reduce
-     - one-cycle pulse that marks the pass's window failed (an impossible
-       classification or a parity error in the scheduler, a zero at the
-       inverter, an error in the adder's stored metadata, handles or tags)
+     - sched, finv, padd to reduce and host
+     - one-cycle pulse that marks the pass's window failed and makes the host
+       stop the pass at once (an impossible classification, a parity error
+       or an uncorrectable bucket word in the scheduler, a zero or a parity
+       error of a record or context at the inverter, an error in the adder's
+       stored metadata, handles or tags)
 
 Collisions
 ----------
@@ -337,9 +343,9 @@ re-entry, then a fresh point. The store's write port takes a park ahead of
 a pair result. Only a fresh point that must be parked needs a free entry, and
 the store holds ``3 * BATCH_MAX + 32`` entries.
 
-Equal x with any other y is not a curve case. It marks the window failed and
-then ends like a cancellation, so that the pass can finish and the window is
-rerun. A pair frees the parked point's entry (the other point's entry was
+Equal x with any other y is not a curve case. It marks the window failed,
+which stops the pass at once and reruns the window, and until the flush it
+ends like a cancellation. A pair frees the parked point's entry (the other point's entry was
 freed at the table stage). Against a bucket, the bucket is written back
 unchanged, and its landed write clears the busy bit.
 
@@ -370,8 +376,9 @@ with them, so one check covers every buffer on the way:
 The busy bits carry one parity bit for each bank of 32 bits, and every bank
 is checked in every cycle.
 
-A parity error marks the window failed on ``sched_fail``, which leads to the
-normal retry, and the scheduler abandons the rest of the pass. Fresh points
+A parity error marks the window failed on ``sched_fail``, which stops the
+pass at once through the drain and flush (see Pass control) and retries the
+window. Until the flush the scheduler abandons the rest of the pass. Fresh points
 and pair results are taken and dropped, queued re-entries are dropped, and no
 new lookup is issued, while the work already past the table stage finishes.
 ``accum_done`` follows once the stages, the classification and the batches
@@ -394,17 +401,17 @@ metadata into its slot context, where it stays until the result leaves.
 - The word is checked at every read of the operand store, and decoded in a
   stage of its own before the result leaves. One flipped bit is corrected for
   the routing, so the bucket write or pair result goes where the scheduler
-  expects it and the pass ends.
+  expects it until the flush.
 - Every error, corrected or not, asserts ``win_fail_o`` for one cycle, which
-  marks the window failed, and the window is rerun from the checkpoint.
+  marks the window failed and stops the pass at once, and the window is
+  rerun.
 - Slot handles (batch, slot, context), issue steps and multiplier tags carry
   one even-parity bit in every queue, in the issue register and through the
   multiplier. A parity error also fails the window.
 
 We correct the metadata rather than only detect an error because a wrong
 bucket or entry would send the result to a bucket or entry that is not
-waiting for it. The right one would then stay busy, the pass would never
-end, and the retry would never start.
+waiting for it before the stop takes effect.
 
 The operand values (x1, y1, y2, the sum x1 + x2, the inverse, lambda and
 x3) carry no code, because an upset in one of them is caught by the window's
@@ -427,9 +434,10 @@ campaign injects. The testbench injects metadata upsets by flipping bits of
 35 bits (entry, bucket and kind from bit ``3 * FE``, then the check bits).
 
 Two flipped bits in one metadata word, or a flipped handle or tag bit, are
-detected and fail the window, but the result can then reach the wrong bucket,
-entry or context, and the pass can wait forever. Handles and tags are held in
-flops, not in RAM.
+detected and stop the pass, but the result can reach the wrong bucket, entry
+or context first. The flush before the retry clears what it left behind, and
+a flush that a wrong result keeps from finishing ends by the pass time-out.
+Handles and tags are held in flops, not in RAM.
 
 The slot contexts are never all taken at the top level. The adder is the
 multiplier's first client, so the inverter issues the product of an inverse

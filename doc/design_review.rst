@@ -209,9 +209,10 @@ built.
        ranked first, the job ends ABORTED and the permanent fault is lost.
      - minor
      - A time-out or a stop on a unit error of a window that is already a
-       retry ranks with the window result, above the abort.
-     - the job controller's assertion retry_stop_faults. No case can place
-       an abort in that exact cycle from the host
+       retry ranks above the abort, below the window result.
+     - the job controller's assertion retry_stop_faults, in a running pass
+       only. No case can place an abort in that exact cycle from the host,
+       and no check covers a retry's time-out while it waits for idle
    * - DR16
      - A flush after a time-out never ends because a unit stays busy, for
        example a reduction thread waiting for a result that an upset sent
@@ -228,10 +229,11 @@ built.
      - minor
      - The interface specification states the counting rules.
      - timeout_stall_retry, timeout_stall_perm_fault, timeout_wait_idle,
-       timeout_abort_in_drain, timeout_later_windows
+       timeout_abort_in_drain (an abort during the drain), timeout_later_windows.
+       No case drops a time-out for an abort in the same cycle
    * - DR18
-     - The slot count of a close record, the batch of a slot record or the
-       slot of an inverse record flips. The parity check flags the window,
+     - The kind or the batch of a denominator record, or the slot of an
+       inverse record flips. The parity check flags the window,
        but the batch can never complete, so the pass ends only by the
        time-out, 2.6 ms later at the reset value, and never with the time-out
        turned off.
