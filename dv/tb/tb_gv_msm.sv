@@ -1844,6 +1844,39 @@ module tb_gv_msm;
   end
 `endif
 
+  // ADDER OUTPUT METADATA UPSETS
+  // +padd_out_upset=SEQ,PASS,NTH,BIT[/..] flips bit BIT (same order as +padd_upset) of the metadata
+  // word that the NTH opened addition of pass PASS of job SEQ leaves in its context's output entry.
+  // The bit flips at the falling edge after the write, so the operand store reads clean and the
+  // word is first checked where the result leaves. The design's checks stay on, as for
+  // +padd_upset, because holding them would also stop the cover point on the corrected word.
+`ifndef GV_NETLIST
+  initial begin : padd_out_upset_engine
+    record_upset_t list[$];
+    int count, row;
+    logic [INFO_WORD_BITS-1:0] word;
+    parse_record_upsets("padd_out_upset", INFO_WORD_BITS, list);
+    foreach (list[k]) begin
+      count = 0;
+      forever begin
+        @(negedge clk);
+        if (current_seq != list[k].seq || job_pass != list[k].pass) count = 0;
+        else if (u_harness.dut.u_padd.u_out_info_ram.we_i) count++;
+        if (count == list[k].nth) break;
+      end
+      row = int'(u_harness.dut.u_padd.u_out_info_ram.waddr_i);
+      @(negedge clk);
+      word = u_harness.dut.u_padd.u_out_info_ram.mem[row];
+      word[list[k].bit0] = ~word[list[k].bit0];
+      u_harness.dut.u_padd.u_out_info_ram.mem[row] = word;
+      job_upset[current_seq] = 1'b1;
+      pass_upset = 1'b1;
+      $display("UPSET job=%0d pass=%0d cycle=%0d adder output metadata row=%0d bit=%0d",
+               current_seq, job_pass, cycle, row, list[k].bit0);
+    end
+  end
+`endif
+
   // LOST RESPONSES
   // +drop=KIND,SEQ,PASS,NTH[/KIND,SEQ,PASS,NTH ..] hides one response in pass PASS of job SEQ, as
   // a result sent to the wrong bucket or context would, so that the pass never ends. KIND 0 hides
