@@ -89,11 +89,10 @@ built.
        sum to zero. Any other case marks the window failed, and the window is
        retried.
      - upset_reduce_doubling, upset_mul_paths, upset_bucket_single,
-       upset_bucket_double, upset_bls, and one run of
-       ``dv/upsets.py --plan reduce`` that put an upset on each of the 207
-       reduction results of a window whose running sum doubles (207 correct
-       sums, no escape). That run was made on the RTL before the reduction
-       was split into 32 segments, and no later run is recorded
+       upset_bucket_double, upset_bls, and the run of release 1.0 of
+       ``dv/upsets.py --plan reduce``, which put an upset on each of the 199
+       reduction results of a window whose running sum doubles (199 correct
+       sums, 8 corrected and 191 retried, no escape)
    * - DR6
      - The landing storage had room for only the 16 bursts in flight, so the
        group being assembled left 12 in flight. On single-port macros it also
@@ -104,8 +103,7 @@ built.
        cycle while elements are read out.
      - rate_uniform_bls prints the peak reads in flight (24), and the
        report of ``make synth`` listed the landing RAMs as fakeregfile
-       tiles. That synthesis ran on an earlier RTL, before the parity bits
-       were added
+       tiles in the run of release 1.0
    * - DR7
      - The upset campaign and the 2^14-point measurements had no run-time
        budget. 1,000 two-window trials at 381 bits take hours in one process.
