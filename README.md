@@ -43,6 +43,11 @@ and upsets are caught before a result is reported.
 - Bucket memory with Hsiao SEC-DED on every 64-bit word, segmented XYZZ
   running sums, acceptance tests on every window sum and total, a checkpoint
   and one retry per window, and a permanent-fault flag.
+- Parity or SEC-DED codes on the landing storage, the scheduler's indices
+  and store, the denominator and inverse records and the adder's slot
+  metadata. An error there stops the pass at once and retries the window.
+- A pass time-out (PASS_TIMEOUT, 2^20 cycles without progress at reset)
+  that turns any hung pass into a window retry.
 - Input checks (encoding, ranges, on-curve with one recheck, bus errors) with
   the reason and the index of the first bad element.
 - Descriptor and completion rings in host memory, AXI4-Lite registers, a
@@ -81,7 +86,8 @@ results.
 | 96 | 10 | 256 | 800 | `make lint`, `make elab`, `make synth-f96`, `make pnr` (the layout build `syn/gv_msm_f96.sv`, and netlist_f96 on its netlist) |
 | 96 | 13 | 256 | 800 | `make test` (1) |
 | 96 | 16 | 64 | 224 | `make sweep` (1) |
-| 64 (TOY64) | 8 | 16 | 80 | `make test` (72 and the 5 register cases) |
+| 64 (TOY64) | 8 | 16 | 80 | `make test` (95 and the 6 register cases) |
+| 64 | 8 | 64 | 224 | `make test` (1, adder_output_stall) |
 | 64 | 8 | 16 | 24 | `make test` (1, store_full_small) |
 | 64 | 10 | 64 | 224 | `make test` (1) |
 | 64 | 13 | 256 | 800 | `make test` (2) |
@@ -98,11 +104,12 @@ Units and proofs are built at these sizes:
   windows, batches of 4 and a store of 4 entries (`make formal`).
 - The SEC-DED decoder proof covers one code word of 64 data bits and 8
   check bits (`make formal`).
-- Each unit is synthesized alone at the full size by `make synth-units`.
+- `make synth-units` synthesizes each unit alone at the full size. It was
+  not run for this release.
 
 The upset plan upset_sweep_doubling (64 bits, 8-bit windows, batches of 16)
 is run only by `python3 dv/upsets.py --plan reduce`, and no make target
-calls it.
+calls it. It ran once for this release (see Measured results).
 
 ## Layout of the repository
 
@@ -132,23 +139,20 @@ Verilator and fails under 90 percent of the lines or of the branches of
 `rtl/`, on a cover point that is never reached, and on a case that fails to
 build or run or leaves no readable coverage data. Each exclusion is in
 `dv/coverage_waivers.txt` with its reason and the text of the lines it
-excludes. One cover point is waived there (see the known issues). `make formal` runs the
+excludes. No cover point is waived. `make formal` runs the
 bounded and progress proofs of the scheduler, the unbounded proof of the
 SEC-DED decoder and their simulation twins, and `make mutants` runs 30
 planted faults, each against the case that kills it. `.ci/run` installs the
 Python packages galois and pytest in `build/venv` and runs the test command
 with that interpreter. A run outside it needs the same packages, or
-`make PYTHON=build/venv/bin/python` after a first CI run. On this
-machine's eight cores, with other runs loading them, a clean clone ran
-lint, test, elab and coverage in 58 minutes (212 minutes of processor time). In that run the
-coverage target failed on scrub_race_writeback, which is now listed as a
-known issue, so formal and mutants were not reached there. Run afterwards on
-a clean clone of the final tree, with the machine otherwise idle, `make
-formal mutants` passed in 14 minutes (43 minutes of processor time). The
-half-hour aim has not been measured for the whole command on an idle
-machine.
+`make PYTHON=build/venv/bin/python` after a first CI run.
+The parts of the test command took 811 s (lint, test and elab), 2,419 s
+(coverage) and 2,118 s (formal and mutants) on clean clones, about 89
+minutes in all, on eight cores shared with the other release runs. The
+half-hour aim has not been measured on an idle machine. See the runs of
+release 1.0 under Measured results.
 Cases listed in `dv/tests/known_issues.txt` still run and are reported, but
-do not fail the suite.
+do not fail the suite. The list is empty in this release.
 
 Other targets run outside the per-landing check:
 
@@ -165,7 +169,7 @@ in `tools/README.rst`.
 ## Measured results
 
 Every figure below was measured by the make target in its last column, on
-the RTL that ships unless the row says otherwise. Rates follow the
+the RTL of this release (the runs of release 1.0 below). Rates follow the
 definitions in `doc/interface.rst` (a pass after the job's first pass, 200
 cycles of memory latency, backpressure on 25 percent of cycles on every
 channel).
@@ -177,78 +181,135 @@ channel).
 | first pass with the on-curve check, uniform | 0.1179 additions per cycle | | `make test` (rate_uniform_bls) |
 | reads in flight, peak | 24 bursts of 512 bytes | at least 16 | `make test` (rate_uniform_bls) |
 | collision store peak, uniform / same-bucket / top 13-bit window | 82 / 720 / 222 of 800 entries | | `make test` (rate_uniform_bls, rate_same_bucket_bls, store_top_window_bls) |
-| reduction of a full 13-bit window, 381 bits | 113,473 cycles | budget about 110,000 | `make test` (rate_uniform_bls) |
+| reduction of a full 13-bit window, 381 bits | 113,473 cycles | budget about 110,000 (missed, see the known issues) | `make test` (rate_uniform_bls) |
 | multiplier latency, 381 bits | 33 cycles | at most 48 | `make test` (unit_fmul_bls) |
 | single inversion, 381 bits | 1,170 cycles | at most 2,000, design limit 1,300 | `make test` (unit_finv_bls_b256) |
 | upsets, 20-trial slice of the campaign | 20 correct sums (16 corrected, 4 retried), no escape | 99 percent correct | `make test` |
-| upsets, full campaign | 1,000 correct sums (597 corrected, 403 retried), no flagged fault, no escape, on the RTL of commit 7a111e8 (see below) | 99 percent correct | `make upsets` |
-| line and branch coverage of `rtl/` | 97.0 percent of lines, 97.8 percent of branches, 4 of 4 cover points with padd_out_stall waived | 90 percent, every cover point | `make coverage` |
-| planted faults | 29 of 30 killed, 1 waived (M15), every fault found by its line text | at most 2 waived | `make mutants` |
-| scheduler proofs at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), progress properties to depth 20 in a fair environment, every cover reached | | `make formal` |
-| SEC-DED decoder proof | proved unbounded, by k-induction at depth 4 | | `make formal` |
-| 96-bit layout build synthesis, ASAP7 slow corner, 2,500 ps | 366,123 cells, 104,927 um^2, worst slack +65 ps | no negative slack | `make synth-f96` |
-| 96-bit layout, whole build | not closed (see below) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
-| equivalence of the synthesized 96-bit netlist to the RTL | proved (943 s, with the control rule off, one clock) | proof | `make pnr` |
+| upsets, full campaign | stopped after 555 of 1,000 trials: 552 correct sums (346 corrected, 206 retried), 3 without a result within the script's wall-clock limit (see below), 0 flagged, no escape | 99 percent correct | `make upsets` |
+| upsets on each reduction result of a doubling window (64 bits) | 199 correct sums (8 corrected, 191 retried), no escape | | `python3 dv/upsets.py --plan reduce` |
+| parameter sweep | 13 of 13 cases passed | pass | `make sweep` |
+| line and branch coverage of `rtl/` | 97.1 percent of lines, 97.8 percent of branches, 5 of 5 cover points, none waived | 90 percent, every cover point | `make coverage` |
+| planted faults | 30 of 30 killed, none waived, every fault found by its line text | at most 2 waived | `make mutants` |
+| scheduler proofs at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), progress properties to depth 20 in a fair environment, every cover reached, simulation twins passed | | `make formal` |
+| SEC-DED decoder proof | proved unbounded, by k-induction at depth 4, twin passed | | `make formal` |
+| full size synthesis, ASAP7 slow corner, 2,500 ps | 990,363 cells, 449,372 um^2, worst slack +45 ps | no negative slack | `make synth` |
+| 96-bit layout build synthesis, same corner and clock | 367,244 cells, 105,064 um^2, worst slack +109 ps | no negative slack | `make synth-f96` |
+| 96-bit layout, whole build | not closed. The release run's router was killed for lack of memory after six iterations with 14,118 violations (see Layout) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
+| equivalence of the synthesized 96-bit netlist to the RTL | not proved: no answer (exit 2) after 2,610 s in the release run on the loaded machine, where one of its steps ran out of its share of time or memory. An earlier RTL was proved in 943 s | proof | `make pnr` |
 | equivalence of the routed 96-bit netlist | not run, there is no routed netlist | proof | `make pnr` |
 | gate-level run of the synthesized 96-bit netlist | netlist_f96 passed, and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr` |
-| full size synthesis, ASAP7 slow corner, 2,500 ps | 908,341 cells, 428,445 um^2, worst slack +45 ps, measured on an earlier RTL, before the parity, the adder's metadata code and the 32-segment reduction | no negative slack | `make synth` |
 
-The full campaign of `make upsets` ran once to all 1,000 trials, in six
-shards, on the RTL and testbench of commit 7a111e8. That is before the
-parity bits, the adder's metadata code and the 32-segment reduction were
-added, and the campaign has not been rerun on the RTL that ships, whose
-20-trial slice runs in `make test`. Its upsets go into bucket words and
-multiplier results only. One trial is a 2^14-point window pass of about
-261,000 cycles.
+`make upsets` ran on the release RTL with eight jobs on the loaded machine and was stopped after 555 of its 1,000 trials, because the session's time ran out. The trials after 554 have not been run. 552 trials ended in a correct sum, by correction or retry. Three trials (344 to 346) gave no result within the script's wall-clock limit of 1,800 s while the machine was most loaded, so the campaign counts them as failed. Run again alone (`python3 dv/upsets.py --first 344 --trials 3`), all three ended retried with a correct sum. The campaign's upsets go into bucket words and multiplier results only. One trial is a 2^14-point window pass of 251,665 cycles.
 
-`make synth` was not run on the RTL that ships: the parity and code bits and
-the 32-segment reduction are timed only in the 96-bit build.
+### Runs of release 1.0
+
+The RTL of this release was frozen at commit 2288651, and later commits
+change only the testbench, the cases and the documents. `make synth`,
+`make synth-f96`, `make pnr`, `make upsets`, `make sweep` and the reduction
+upset plan ran on a clean clone of that commit. The CI set (`.ci/run`: lint,
+test, elab, coverage, formal and mutants) ran on a clean clone of commit
+a05c601, on this machine's eight cores shared with the other release runs (load
+average 20 to 50). It passed lint, test (the model's self-tests, 138 `ci`
+cases and the 20-trial slice) and elab, and then failed in coverage: the
+cover point padd_meta_corrected was no longer reached, because the stop on
+a unit error flushes a pass before the adder's corrected metadata reaches
+its output. The case upset_padd_out_meta (commit 68f176d, testbench and
+case only) flips the metadata where the result leaves and reaches it. It
+passed in both simulators in the worktree where it was written, and `make coverage` then passed on a clean clone
+of 68f176d. `make formal mutants` passed on the clone of a05c601 after the
+failed coverage run. The whole command was not run again in one go.
 
 ### Layout
 
-We tried the whole 96-bit build twice and both attempts stopped in the
-detailed router with unrouted nets, so `make pnr` fails.
+We tried the whole 96-bit build twice before this release, and both attempts
+stopped in the detailed router with unrouted nets. The release run of
+`make pnr` repeats the second attempt's settings on the release netlist.
 
 | attempt | netlist | floorplan | after global route | detailed route |
 | --- | --- | --- | --- | --- |
 | 1 | 290,035 cells, an earlier RTL with netlist timing at -68 ps | 453 x 453 um die, 164 macros, halo 2 2, 47 percent utilization | setup +441 ps at WC and +1,278 ps at BC, hold +46 ps at WC and -0.4 ps at BC | best 5,314 violations, stopped at 15,000 |
-| 2 | 366,123 cells, the shipped RTL | 567 x 567 um die, 189 macros, halo 6 2, core margin 8 um, 37 percent utilization | setup +456 ps at WC and +1,268 ps at BC, hold +44 ps at WC and +15 ps at BC | best 11,211 violations, stopped at 32,123 |
+| 2 | 366,123 cells, an earlier RTL | 567 x 567 um die, 189 macros, halo 6 2, core margin 8 um, 37 percent utilization | setup +456 ps at WC and +1,268 ps at BC, hold +44 ps at WC and +15 ps at BC | best 11,211 violations, stopped at 32,123 |
+| release | 367,244 cells, the release RTL | 567 x 567 um die, 189 macros, halo 6 2, core margin 8 um, 35 percent utilization | not read | 45,060, 18,689, 14,938, 17,122, 12,996 and 14,118 violations after its six iterations, then the router was killed by the machine's out-of-memory killer at 6.3 GB, while coverage builds ran beside it |
 
-The slack after global route was read from the flow's `5_1_grt.odb` by a
-timing script run outside `make pnr`. Almost every router violation lies on
-M4 at the pin edge of the 128x64 register-file macros. A layout unit by unit
-and the router's pin-access settings have not been tried. `syn/config.mk`
-holds the settings of the second attempt.
+The slack after global route of attempts 1 and 2 was read from the flow's
+`5_1_grt.odb` by a timing script run outside `make pnr`, and was not read
+for the release run. Almost every router violation lies on M4 at the pin
+edge of the 128x64 register-file macros. `syn/config.mk` holds the settings
+of the second attempt.
 
 ## Known issues
 
-Each item below was found by a run or by reading the design, and is not
-fixed in this version.
+Each item below was found by a run or by reading the design. None of them
+returns a wrong sum as good or hangs the engine while PASS_TIMEOUT is not
+zero. Items marked "by reasoning" were found by reading the design and no
+case shows them.
 
+Targets and sign-off checks that are missed:
+
+- `make pnr` fails. The router did not close the whole 96-bit layout in two
+  attempts, and in the release run it was killed for lack of memory before
+  it ended (see Layout above). There is no timing after detailed route, and
+  the routed netlist has not been checked for equivalence. A layout unit by unit and
+  the router's pin-access settings have not been tried.
+- `syn/config.mk` sets `MACRO_PLACE_HALO = 6 2` rather than the planned
+  `2 2`, to widen the channels at the macros' pin edge for the router. The
+  RAM wrapper's choice of macro shapes still assumes a halo of 2 um.
 - The reduction of a full 4,096-bucket window takes 113,473 cycles
   (`make test`, rate_uniform_bls), over the architecture's budget of about
   110,000. Two versions were tried: 32 segments alone reached 125,426
   cycles, and 32 segments joined in a tree with one product fewer per
   addition reached the figure above. About 109,700 of those cycles carry a
   product, so the multiplier's slots alone come close to the budget.
-- A flipped bit in one of the adder's slot handles or multiplier tags, or
-  two flipped bits in one slot metadata word, fails the window but can send
-  the result to the wrong bucket, entry or context, so the pass can wait
-  forever. The engine has no pass time-out. Found by reasoning, not by a
-  case.
-- An operation whose scheduler parity check fails is still sent to the
-  adder, and a wrong batch or slot number there could keep its batch from
-  retiring, which would hang the pass. The scheduler's denominator records
-  (batch, slot, count) carry no parity. Both were found by reasoning, and no
-  case flips these words.
+- The equivalence check of the synthesized 96-bit netlist gave no answer in
+  the release run of `make pnr` (see Measured results), so that netlist is
+  not proved equal to the release RTL.
+- The equivalence check of the synthesized netlist runs without its check
+  of glitches and clock crossings, which gave no answer within an hour with
+  it (see `tools/README.rst`). The block has one clock.
+- `make synth-gv_padd` and `make synth-gv_reduce` on a unit alone fail on
+  paths from an input port, with the ports' 500 ps input delay. In the full
+  design these paths are register to register. `make synth-units` was not
+  run for this release.
+- The CI set aims at half an hour on eight cores. Its parts took about 89
+  minutes in all in the release runs, on a machine loaded by the other
+  release runs, and it has not been timed on an idle machine.
+
+Weak points of the fault handling:
+
+- With PASS_TIMEOUT set to 0 the engine has no time-out. A hang that no
+  unit detects (see the next items), or a flush that never finishes, then
+  waits until reset. The reset value keeps the time-out on.
 - The point coordinates held outside the collision store, the adder's
   operands and the on-curve product RAMs carry no parity. An upset there
   gives a point that is almost always off the curve, which the acceptance
-  test or the on-curve recheck catches. This follows from reasoning and is
-  not covered by the upset campaign.
+  test or the on-curve recheck catches (by reasoning). The upset campaign
+  does not inject there.
+- The inverter makes the slot and the last flag of each inverse from its
+  own counters and passes them in the multiplier's tag, and neither the
+  counters, the inverter's context state nor the tag carry parity. A flipped
+  bit there gives an inverse for the wrong slot, so a point off the curve
+  that the acceptance test fails, or a batch that never retires, which the
+  time-out ends (by reasoning, no case flips them).
+- An impossible addition case and an uncorrectable bucket word read by the
+  scheduler share its failure flag with its parity errors, so they also
+  stop the pass at once rather than at its natural end. The retry is the
+  same, and `doc/interface.rst` describes it.
+- A time-out of a retried window that meets an abort in the same cycle ends
+  the job with PERM_FAULT. Only an assertion checks this rule, because no
+  case can place the abort in that cycle from the host.
+- A scrub read that is granted in the cycle after a clear or a first write
+  of the same bucket sees the bucket's old occupancy, so it can count a
+  corrected word of an empty bucket, or with two flipped bits fail the
+  window and retry it needlessly. The data stays correct (by reasoning).
+- The scrub write-back race (a bucket write between a scrub read and its
+  write-back) is only hit by chance in the scrubbing cases, and the
+  testbench cannot see whether a scrub write-back was dropped.
 - After a landing parity error on an element that is itself off the curve,
   while a later element is also bad, the job is refused with the later
   element's index. `doc/interface.rst` states this.
+
+Weak points of the verification:
+
 - The cases named store_fill_* load the collision store heavily under
   backpressure, stops and aborts, but peak below a full store. Only
   store_full_small (a 24-entry store) fills it.
@@ -257,28 +318,6 @@ fixed in this version.
   depth 20 in a fair environment. The 48-cycle bound on a full store
   without a freed entry is longer than that depth, so only its simulation
   twins check it.
-- Planted fault M15 (one idle cycle after each read request in the fetch
-  sequencer) is waived: it costs throughput only, and no case checks that
-  read requests can issue in back-to-back cycles.
-- A scrub write-back race is only hit by chance in the scrubbing cases, and
-  the testbench cannot see whether a scrub write-back was dropped.
-- `make synth-gv_padd` and `make synth-gv_reduce` on a unit alone fail on
-  paths from an input port, with the ports' 500 ps input delay. In the full
-  design these paths are register to register.
-- `make pnr` fails: the router does not close the whole 96-bit layout. The
-  best of two attempts left 5,314 violations and both ended with unrouted
-  nets (see Layout above). No timing after detailed route exists, and the
-  routed netlist has not been checked for equivalence.
-- `syn/config.mk` sets `MACRO_PLACE_HALO = 6 2` rather than the planned
-  `2 2`, to widen the channels at the macros' pin edge for the router. The
-  RAM wrapper's choice of macro shapes still assumes a halo of 2 um.
-- The equivalence check of the synthesized netlist runs with its control
-  rule off, so glitches and clock crossings are not checked by it. The
-  block has one clock.
-- The adder's output stage waits only while the scheduler's two-entry
-  result buffer is full. No case reaches this, and a case that aborts the
-  pass at 24 points while the adder is busy (abort_adder_output) did not
-  either, so its cover point (padd_out_stall) is waived in
-  `dv/coverage_waivers.txt`.
-- `make synth` at full size has not been run on the RTL that ships (see
-  Measured results).
+- No case flips a bit of the scheduler's lookup contexts, queues, free list
+  or busy bits, or two bits of one adder metadata word.
+- CNT_TIMEOUT saturation is not tested, because it needs 2^32 time-outs.
