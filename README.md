@@ -185,7 +185,7 @@ channel).
 | multiplier latency, 381 bits | 33 cycles | at most 48 | `make test` (unit_fmul_bls) |
 | single inversion, 381 bits | 1,170 cycles | at most 2,000, design limit 1,300 | `make test` (unit_finv_bls_b256) |
 | upsets, 20-trial slice of the campaign | 20 correct sums (16 corrected, 4 retried), no escape | 99 percent correct | `make test` |
-| upsets, full campaign | stopped after 555 of 1,000 trials: 552 correct sums (346 corrected, 206 retried), 3 without a result within the script's wall-clock limit (see below), 0 flagged, no escape | 99 percent correct | `make upsets` |
+| upsets, full campaign | stopped after 620 of 1,000 trials: 617 correct sums (382 corrected, 235 retried), 3 without a result within the script's wall-clock limit (see below), 0 flagged, no escape | 99 percent correct | `make upsets` |
 | upsets on each reduction result of a doubling window (64 bits) | 199 correct sums (8 corrected, 191 retried), no escape | | `python3 dv/upsets.py --plan reduce` |
 | parameter sweep | 13 of 13 cases passed | pass | `make sweep` |
 | line and branch coverage of `rtl/` | 97.1 percent of lines, 97.8 percent of branches, 5 of 5 cover points, none waived | 90 percent, every cover point | `make coverage` |
@@ -195,11 +195,11 @@ channel).
 | full size synthesis, ASAP7 slow corner, 2,500 ps | 990,363 cells, 449,372 um^2, worst slack +45 ps | no negative slack | `make synth` |
 | 96-bit layout build synthesis, same corner and clock | 367,244 cells, 105,064 um^2, worst slack +109 ps | no negative slack | `make synth-f96` |
 | 96-bit layout, whole build | not closed. The release run's router was killed for lack of memory after six iterations with 14,118 violations (see Layout) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
-| equivalence of the synthesized 96-bit netlist to the RTL | not proved: no answer (exit 2) after 2,610 s in the release run on the loaded machine, where one of its steps ran out of its share of time or memory. An earlier RTL was proved in 943 s | proof | `make pnr` |
+| equivalence of the synthesized 96-bit netlist to the RTL | proved (384 s, one clock, without the check of glitches and clock crossings) by a second run of its step, `make pnr-eq-synth`, after the run inside `make pnr` gave no answer at 2,610 s on the loaded machine | proof | `make pnr` |
 | equivalence of the routed 96-bit netlist | not run, there is no routed netlist | proof | `make pnr` |
 | gate-level run of the synthesized 96-bit netlist | netlist_f96 passed, and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr` |
 
-`make upsets` ran on the release RTL with eight jobs on the loaded machine and was stopped after 555 of its 1,000 trials, because the session's time ran out. The trials after 554 have not been run. 552 trials ended in a correct sum, by correction or retry. Three trials (344 to 346) gave no result within the script's wall-clock limit of 1,800 s while the machine was most loaded, so the campaign counts them as failed. Run again alone (`python3 dv/upsets.py --first 344 --trials 3`), all three ended retried with a correct sum. The campaign's upsets go into bucket words and multiplier results only. One trial is a 2^14-point window pass of 251,665 cycles.
+`make upsets` ran on the release RTL with eight jobs on the loaded machine and was stopped after 620 of its 1,000 trials, because the session's time ran out. The trials after 619 have not been run. 617 trials ended in a correct sum, by correction or retry. Three trials (344 to 346) gave no result within the script's wall-clock limit of 1,800 s while the machine was most loaded, so the campaign counts them as failed. Run again alone (`python3 dv/upsets.py --first 344 --trials 3`), all three ended retried with a correct sum. The campaign's upsets go into bucket words and multiplier results only. One trial is a 2^14-point window pass of 251,665 cycles.
 
 ### Runs of release 1.0
 
@@ -260,9 +260,6 @@ Targets and sign-off checks that are missed:
   cycles, and 32 segments joined in a tree with one product fewer per
   addition reached the figure above. About 109,700 of those cycles carry a
   product, so the multiplier's slots alone come close to the budget.
-- The equivalence check of the synthesized 96-bit netlist gave no answer in
-  the release run of `make pnr` (see Measured results), so that netlist is
-  not proved equal to the release RTL.
 - The equivalence check of the synthesized netlist runs without its check
   of glitches and clock crossings, which gave no answer within an hour with
   it (see `tools/README.rst`). The block has one clock.
