@@ -185,7 +185,7 @@ channel).
 | multiplier latency, 381 bits | 33 cycles | at most 48 | `make test` (unit_fmul_bls) |
 | single inversion, 381 bits | 1,170 cycles | at most 2,000, design limit 1,300 | `make test` (unit_finv_bls_b256) |
 | upsets, 20-trial slice of the campaign | 20 correct sums (16 corrected, 4 retried), no escape | 99 percent correct | `make test` |
-| upsets, full campaign | stopped after 620 of 1,000 trials: 617 correct sums (382 corrected, 235 retried), 3 without a result within the script's wall-clock limit (see below), 0 flagged, no escape | 99 percent correct | `make upsets` |
+| upsets, full campaign | stopped after 811 of 1,000 trials: 808 correct sums (483 corrected, 325 retried), 3 without a result within the script's wall-clock limit (see below), 0 flagged, no escape | 99 percent correct | `make upsets` |
 | upsets on each reduction result of a doubling window (64 bits) | 199 correct sums (8 corrected, 191 retried), no escape | | `python3 dv/upsets.py --plan reduce` |
 | parameter sweep | 13 of 13 cases passed | pass | `make sweep` |
 | line and branch coverage of `rtl/` | 97.1 percent of lines, 97.8 percent of branches, 5 of 5 cover points, none waived | 90 percent, every cover point | `make coverage` |
@@ -199,7 +199,16 @@ channel).
 | equivalence of the routed 96-bit netlist | not run, there is no routed netlist | proof | `make pnr` |
 | gate-level run of the synthesized 96-bit netlist | netlist_f96 passed, and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr` |
 
-`make upsets` ran on the release RTL with eight jobs on the loaded machine and was stopped after 620 of its 1,000 trials, because the session's time ran out. The trials after 619 have not been run. 617 trials ended in a correct sum, by correction or retry. Three trials (344 to 346) gave no result within the script's wall-clock limit of 1,800 s while the machine was most loaded, so the campaign counts them as failed. Run again alone (`python3 dv/upsets.py --first 344 --trials 3`), all three ended retried with a correct sum. The campaign's upsets go into bucket words and multiplier results only. One trial is a 2^14-point window pass of 251,665 cycles.
+`make upsets` ran on the release RTL with eight jobs on the loaded machine
+and was stopped after 811 of its 1,000 trials, for lack of time before the
+release was handed over. The trials after 810 have not been run. 808 trials
+ended in a correct sum, by correction or retry. Three trials (344 to 346)
+gave no result within the script's wall-clock limit of 1,800 s while the
+machine was most loaded, so the campaign counts them as failed. Run again
+alone (`python3 dv/upsets.py --first 344 --trials 3`), all three ended
+retried with a correct sum. The campaign's upsets go into bucket words and
+multiplier results only. One trial is a 2^14-point window pass of 251,665
+cycles.
 
 ### Runs of release 1.0
 
@@ -215,8 +224,8 @@ cover point padd_meta_corrected was no longer reached, because the stop on
 a unit error flushes a pass before the adder's corrected metadata reaches
 its output. The case upset_padd_out_meta (commit 68f176d, testbench and
 case only) flips the metadata where the result leaves and reaches it. It
-passed in both simulators in the worktree where it was written, and `make coverage` then passed on a clean clone
-of 68f176d. `make formal mutants` passed on the clone of a05c601 after the
+passed in both simulators in the worktree where it was written, and
+`make coverage` then passed on a clean clone of 68f176d. `make formal mutants` passed on the clone of a05c601 after the
 failed coverage run. The whole command was not run again in one go.
 
 ### Layout
@@ -249,8 +258,8 @@ Targets and sign-off checks that are missed:
 - `make pnr` fails. The router did not close the whole 96-bit layout in two
   attempts, and in the release run it was killed for lack of memory before
   it ended (see Layout above). There is no timing after detailed route, and
-  the routed netlist has not been checked for equivalence. A layout unit by unit and
-  the router's pin-access settings have not been tried.
+  the routed netlist has not been checked for equivalence. A layout unit by
+  unit and the router's pin-access settings have not been tried.
 - `syn/config.mk` sets `MACRO_PLACE_HALO = 6 2` rather than the planned
   `2 2`, to widen the channels at the macros' pin edge for the router. The
   RAM wrapper's choice of macro shapes still assumes a halo of 2 um.
@@ -267,6 +276,10 @@ Targets and sign-off checks that are missed:
   paths from an input port, with the ports' 500 ps input delay. In the full
   design these paths are register to register. `make synth-units` was not
   run for this release.
+- `make upsets` was stopped after 811 of its 1,000 trials for lack of time,
+  so the campaign's target is not shown for this release. All 808 trials
+  with a result ended in a correct sum, and the 3 without one (a wall-clock
+  limit on the loaded machine) ended retried and correct when run again.
 - The CI set aims at half an hour on eight cores. Its parts took about 89
   minutes in all in the release runs, on a machine loaded by the other
   release runs, and it has not been timed on an idle machine.
