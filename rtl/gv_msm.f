@@ -1,5 +1,6 @@
 +incdir+include
 gv_pkg.sv
+lib/gv_secded_pkg.sv
 gv_curve_pkg.sv
 reduce/gv_reduce_pkg.sv
 finv/gv_finv_pkg.sv
@@ -8,8 +9,8 @@ lib/gv_fifo.sv
 lib/gv_ram_1rw.sv
 lib/gv_ram_1r1w.sv
 lib/gv_modadd.sv
-host/gv_axi_rd.sv
-host/gv_axi_wr.sv
+lib/gv_axi_rd.sv
+lib/gv_axi_wr.sv
 host/gv_host_regs.sv
 host/gv_host_job.sv
 host/gv_host.sv
@@ -27,9 +28,9 @@ sched/gv_sched_table.sv
 sched/gv_sched_classify.sv
 sched/gv_sched_batch.sv
 sched/gv_sched.sv
-fmul/gv_fmul_step.sv
-fmul/gv_fmul_fold.sv
-fmul/gv_fmul_core.sv
+lib/gv_fmul_step.sv
+lib/gv_fmul_fold.sv
+lib/gv_fmul_core.sv
 fmul/gv_fmul.sv
 finv/gv_finv_fwd.sv
 finv/gv_finv_up.sv
@@ -40,8 +41,8 @@ padd/gv_padd_pkg.sv
 padd/gv_padd_ctx_pool.sv
 padd/gv_padd_batch.sv
 padd/gv_padd.sv
-reduce/gv_secded_enc.sv
-reduce/gv_secded_dec.sv
+lib/gv_secded_enc.sv
+lib/gv_secded_dec.sv
 reduce/gv_reduce_thread.sv
 reduce/gv_reduce_engine.sv
 reduce/gv_reduce.sv

@@ -11,8 +11,8 @@
 ../../../rtl/finv/gv_finv_down.sv
 ../../../rtl/finv/gv_finv.sv
 ../../../rtl/lib/gv_modadd.sv
-../../../rtl/fmul/gv_fmul_step.sv
-../../../rtl/fmul/gv_fmul_core.sv
-../../../rtl/fmul/gv_fmul_fold.sv
+../../../rtl/lib/gv_fmul_step.sv
+../../../rtl/lib/gv_fmul_core.sv
+../../../rtl/lib/gv_fmul_fold.sv
 ../../../rtl/fmul/gv_fmul.sv
 tb_gv_finv.sv

@@ -1,6 +1,6 @@
 // Hsiao (72,64) encoder with a registered output.
 module gv_secded_enc
-  import gv_reduce_pkg::*;
+  import gv_secded_pkg::*;
 (
     input  logic                     clk_i,
     input  logic [ECC_DATA_BITS-1:0] data_i,

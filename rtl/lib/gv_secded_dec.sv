@@ -1,6 +1,6 @@
 // Hsiao (72,64) decoder in two stages: syndrome, then correction.
 module gv_secded_dec
-  import gv_reduce_pkg::*;
+  import gv_secded_pkg::*;
 (
     input  logic                     clk_i,
     input  logic [ECC_WORD_BITS-1:0] word_i,
