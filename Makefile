@@ -12,15 +12,18 @@ RTL_F := rtl/gv_msm.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test sweep upsets elab formal mutants coverage pnr curves-check lint-verilator lint-slang clean
+.PHONY: all lint test sweep upsets elab formal mutants coverage pnr curves-check ntt-fields-check lint-verilator lint-slang clean
 
 all: lint test elab
 
 # LINT
-lint: curves-check lint-verilator lint-slang
+lint: curves-check ntt-fields-check lint-verilator lint-slang
 
 curves-check:
 	$(PYTHON) dv/model/gen_curves.py --check
+
+ntt-fields-check:
+	$(PYTHON) dv/model/gen_ntt_fields.py --check
 
 lint-verilator:
 	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(RTL_F) --top-module gv_msm
