@@ -92,10 +92,13 @@ def render():
     return "\n".join(lines) + "\n"
 
 
+def default_out():
+    return pathlib.Path(__file__).resolve().parents[2] / "rtl" / "ntt" / "gv_ntt_field_pkg.sv"
+
+
 def main():
-    default_out = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "ntt" / "gv_ntt_field_pkg.sv"
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default=str(default_out))
+    parser.add_argument("--out", default=str(default_out()))
     parser.add_argument("--check", action="store_true", help="fail if the committed table differs")
     args = parser.parse_args()
     text = render()

@@ -19,7 +19,7 @@ def container_bits(field_bits):
     return ((field_bits + 3 + 63) // 64) * 64
 
 
-def test_prime(bits, two_adicity=TEST_TWO_ADICITY):
+def find_test_prime(bits, two_adicity=TEST_TWO_ADICITY):
     """p = k * 2^s + 1 of exactly `bits` bits.
 
     k is the smallest odd integer at or above floor(sqrt(2) * 2^(bits - s - 1))
@@ -142,7 +142,7 @@ def field(bits):
         if bits == 255:
             _FIELDS[bits] = Field(255, BLS12_381_R, BLS12_381_GENERATOR)
         elif bits in TEST_FIELD_BITS:
-            p = test_prime(bits)
+            p = find_test_prime(bits)
             _FIELDS[bits] = Field(bits, p, smallest_non_residue(p))
         else:
             raise KeyError(f"no field of {bits} bits")
