@@ -1,0 +1,18 @@
++incdir+include
+gv_pkg.sv
+lib/gv_secded_pkg.sv
+ntt/gv_ntt_field_pkg.sv
+ntt/gv_ntt_pkg.sv
+lib/gv_rst_sync.sv
+lib/gv_fifo.sv
+lib/gv_ram_1r1w.sv
+lib/gv_secded_enc.sv
+lib/gv_secded_dec.sv
+lib/gv_ecc_ram.sv
+lib/gv_modadd.sv
+lib/gv_fmul_step.sv
+lib/gv_fmul_fold.sv
+lib/gv_fmul_core.sv
+lib/gv_mont_mul.sv
+lib/gv_axi_rd.sv
+lib/gv_axi_wr.sv
