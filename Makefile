@@ -1,4 +1,4 @@
-# Build and check targets of the Gavial-MSM engine.
+# Build and check targets of the Gavial-MSM and Gavial-NTT engines.
 
 include tools/tools.mk
 include tools/synth.mk
@@ -9,6 +9,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 
 RTL_F := rtl/gv_msm.f
+NTT_F := rtl/gv_ntt.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
@@ -33,6 +34,13 @@ lint-slang:
 	slang -q $(LINT_INC) -F $(RTL_F) --top gv_msm
 	slang -q $(LINT_INC) -F $(RTL_F) syn/gv_msm_f96.sv --top gv_msm_f96
 
+lint-ntt:
+	$(PYTHON) dv/model/gen_ntt_fields.py --check
+	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(NTT_F) --top-module gv_ntt
+	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(NTT_F) syn/gv_ntt_f64.sv --top-module gv_ntt_f64
+	slang -q $(LINT_INC) -F $(NTT_F) --top gv_ntt
+	slang -q $(LINT_INC) -F $(NTT_F) syn/gv_ntt_f64.sv --top gv_ntt_f64
+
 # SIMULATION
 test:
 	$(PYTHON) -m pytest -q dv/model
@@ -45,10 +53,20 @@ upsets:
 sweep:
 	$(PYTHON) dv/run_tests.py --suite sweep --jobs $(JOBS) --out $(BUILD)/sweep
 
+test-ntt:
+	$(PYTHON) dv/run_tests.py --suite ntt --jobs $(JOBS) --out $(BUILD)/tests_ntt
+
+sweep-ntt:
+	$(PYTHON) dv/run_tests.py --suite ntt-sweep --jobs $(JOBS) --out $(BUILD)/sweep_ntt
+
 # SYNTHESIS CHECKS
 elab:
 	$(call ELAB_CHECK,gv_msm,$(RTL_F),)
 	$(call ELAB_CHECK,gv_msm_f96,$(RTL_F),syn/gv_msm_f96.sv)
+
+elab-ntt:
+	$(call ELAB_CHECK,gv_ntt,$(NTT_F),)
+	$(call ELAB_CHECK,gv_ntt_f64,$(NTT_F),syn/gv_ntt_f64.sv)
 
 # COVERAGE
 coverage:
