@@ -324,3 +324,51 @@ def run_job(fld, src, n, batch=1, inverse=False, coset=False, shift=1, shift_inv
     if buffers["src"] != list(src):
         raise AssertionError("a pass wrote src")
     return result
+
+
+# READ AND WRITE ORDER
+TILE_SIDE = 16
+
+
+def tile_shape(rows, cols):
+    return min(TILE_SIDE, rows), min(TILE_SIDE, cols)
+
+
+def read_order(plan_pass, n, batch):
+    """Source indices of a pass in the order it reads them."""
+    size = 1 << n
+    if plan_pass.kind == "transform":
+        yield from range(batch * size)
+        return
+    rows, cols = plan_pass.rows, plan_pass.row_size
+    height, width = tile_shape(rows, cols)
+    for b in range(batch):
+        for tile_row in range(rows // height):
+            for tile_col in range(cols // width):
+                for i in range(height):
+                    for c in range(width):
+                        yield b * size + (tile_row * height + i) * cols + tile_col * width + c
+
+
+def write_order(plan_pass, n, batch):
+    """Target indices of a pass in the order it writes them."""
+    size = 1 << n
+    if plan_pass.kind == "transform":
+        yield from range(batch * size)
+        return
+    rows, cols = plan_pass.rows, plan_pass.row_size
+    height, width = tile_shape(rows, cols)
+    for b in range(batch):
+        for tile_row in range(rows // height):
+            for tile_col in range(cols // width):
+                for c in range(width):
+                    for i in range(height):
+                        yield b * size + (tile_col * width + c) * rows + tile_row * height + i
+
+
+def first_bad(plan_pass, n, batch, bad):
+    """The index that the engine reports for a set of bad source indices, or None."""
+    bad = set(bad)
+    if not bad:
+        return None
+    return next(index for index in read_order(plan_pass, n, batch) if index in bad)

@@ -338,3 +338,39 @@ def test_job_limits():
         model.run_job(fld, [0] * 256, 6, batch=4, sub_log_max=3)
     with pytest.raises(ValueError):
         model.run_job(fld, [0] * 10, 3, batch=1)
+
+
+# READ AND WRITE ORDER
+@pytest.mark.parametrize("n,sub_log_max,batch", [(13, 7, 2), (7, 6, 1), (4, 3, 4), (5, 3, 2)])
+def test_transpose_order(n, sub_log_max, batch):
+    size = 1 << n
+    for q in model.pass_plan(n, sub_log_max):
+        reads = list(model.read_order(q, n, batch))
+        writes = list(model.write_order(q, n, batch))
+        assert sorted(reads) == list(range(batch * size))
+        assert sorted(writes) == list(range(batch * size))
+        if q.kind != "transpose":
+            assert reads == writes
+            continue
+        # the element read at position t of a tile is written at position t of its transpose
+        height, width = model.tile_shape(q.rows, q.row_size)
+        tile = height * width
+        src = list(range(batch * size))
+        expected = []
+        for b in range(batch):
+            expected += model.transpose(src[b * size:(b + 1) * size], q.rows, q.row_size)
+        for start in range(0, batch * size, tile):
+            block = reads[start:start + tile]
+            written = [block[i * width + c] for c in range(width) for i in range(height)]
+            for target, value in zip(writes[start:start + tile], written):
+                assert expected[target] == value
+
+
+def test_first_bad_in_tile_order():
+    plan = model.pass_plan(13, 7)
+    # elements 16 and 960 lie in the second and the first tile of pass A
+    assert model.first_bad(plan[0], 13, 1, [16, 960]) == 960
+    assert model.first_bad(plan[0], 13, 1, [16, 5000]) == 16
+    assert model.first_bad(plan[1], 13, 1, [16, 960]) == 16
+    assert model.first_bad(model.pass_plan(6, 6)[0], 6, 2, [100, 70]) == 70
+    assert model.first_bad(plan[0], 13, 1, []) is None
