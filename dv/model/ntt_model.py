@@ -277,10 +277,11 @@ def run_pass(fld, plan_pass, buffers, size, batch, tables):
     record = PassRecord(plan_pass.name, 0, 0)
 
     if plan_pass.kind == "transpose":
+        # element sums are FIELD_BITS wide and wrap, they are not reduced mod p
         for b in range(batch):
             block = source[b * size:(b + 1) * size]
             target[b * size:(b + 1) * size] = transpose(block, plan_pass.rows, plan_pass.row_size)
-            record.input_total = (record.input_total + sum(block)) % p
+            record.input_total = (record.input_total + sum(block)) % (1 << fld.bits)
         record.output_total = record.input_total
         return record
 
