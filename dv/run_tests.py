@@ -56,6 +56,17 @@ def sim_command(case, path, work, simulator):
         if case.get("rand_init"):
             cmd += ["--rand-init", case["rand_init"]]
         return cmd
+    if case.get("kind") == "ntt":
+        build = case["build"]
+        cmd += ["--top", "tb_gv_ntt", "-f", str(ROOT / "dv" / "tb" / "ntt" / "tb.f"),
+                "--define", f"GV_NTT_FIELD_BITS={build['field_bits']}",
+                "--define", f"GV_NTT_SUB_LOG_MAX={build['sub_log_max']}",
+                "--plusarg", f"+case={work / 'data' / 'case.txt'}"]
+        for plusarg in case.get("plusargs", []):
+            cmd += ["--plusarg", plusarg]
+        if case.get("random_init", True):
+            cmd += ["--rand-init", "gv_ntt"]
+        return cmd
     build = case["build"]
     cmd += ["--top", "tb_gv_msm", "-f", str(ROOT / "dv" / "tb" / "tb.f"),
             "--define", f"GV_CURVE={build['curve']}",
@@ -78,7 +89,8 @@ def run_case(path, case, out, simulator, timeout):
     start = time.time()
     with log.open("w") as handle:
         if case.get("kind") != "unit":
-            gen = subprocess.run([sys.executable, str(ROOT / "dv" / "model" / "gen_case.py"), str(path),
+            generator = "gen_ntt_case.py" if case.get("kind") == "ntt" else "gen_case.py"
+            gen = subprocess.run([sys.executable, str(ROOT / "dv" / "model" / generator), str(path),
                                   str(work / "data")], stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
             if gen.returncode != 0:
                 return case["name"], False, "case generation failed", time.time() - start
@@ -133,7 +145,7 @@ def main():
                 state = "KNOWN" if name in known else "FAIL"
             print(f"{state:6} {name} ({seconds:.0f} s) {detail if not passed else ''}".rstrip(), flush=True)
             for line in (out / name / "run.log").read_text(errors="replace").splitlines():
-                if line.startswith(("RATE", "REDUCE", "INVERTER", "METRIC")):
+                if line.startswith(("RATE", "SETUP", "REDUCE", "INVERTER", "METRIC")):
                     print(f"       {line}")
 
     failed = [name for name, passed, _ in results if not passed and name not in known]
