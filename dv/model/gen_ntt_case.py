@@ -1,0 +1,405 @@
+#!/usr/bin/env python3
+"""Expands an NTT test case (dv/tests/cases/ntt_*.json) into OUTDIR/case.txt for tb_gv_ntt.
+
+case.txt is read by the testbench one keyword at a time. Addresses and data are
+hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest bits.
+
+  cfg FE SUB_LOG_MAX                    build, checked against the compiled top
+  watchdog CYCLES                       cycle limit of the whole run
+  mem LATENCY STALL_PERCENT REORDER SEED
+  rderr LO HI RESP                      read beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR)
+  wrerr LO HI RESP                      write beats in [LO, HI) answer RESP and are not stored
+  stall ADDR NTH CYCLES                 read NTH (from 1) of the burst at ADDR is held CYCLES more
+  timeout VALUE                         PASS_TIMEOUT written before every phase
+  rings DRING CRING                     ring bases of the phases that follow
+  reset                                 reset, reset values, wait for the reset-time tables
+  src ADDR COUNT V..                    memory image that must not change
+  fill ADDR COUNT V..                   memory image
+  job SEQ COUNT NOACCESS D0 D1 D2 D3 TEXT
+                                        descriptor beats of job SEQ, elements per array, 1 when
+                                        the job may not touch any array, and its short description
+  region SEQ WRITABLE LO LAST           an array of the job, last byte inclusive
+  record SEQ MASK W0 .. W5              expected record words (status word, bad index, tag low,
+                                        tag high, retries, passes); MASK bit i checks word i
+  unchecked SEQ                         the job's record is not checked (cut off by reset)
+  retry SEQ MIN MAX BASE                retries in [MIN, MAX] and passes = BASE + retries
+                                        (BASE -1: passes not checked)
+  expect SEQ ADDR COUNT V..             array contents after the job, checked when it is OK
+  setup SEQ LABEL                       print PERF_SETUP after the job
+  rate SEQ NAME KIND TARGET ELEMENTS    print the job's rate; KIND 0 at least TARGET elements per
+                                        cycle, 1 within TARGET cycles
+  inflight MIN                          least peak of 512-byte reads in flight
+  count NAME MIN MAX                    register value at the end, MAX -1 for none
+  act KIND SEQ EVENT PASS DELAY ADDR VALUE TARGET NTH BIT
+                                        KIND 0 abort, 1 reset, 2 write VALUE at ADDR as another
+                                        master, 3 upset, 4 write PASS_TIMEOUT with VALUE; EVENT 0
+                                        the job's descriptor read, 1 the first read of its attempt
+                                        PASS, 2 the last write response of that attempt, 3 the
+                                        release of reset PASS; DELAY cycles after it
+  post SEQ                              job of the next run, in ring order
+  run LOG2                              run the posted jobs on a ring of 2^LOG2 slots
+  end                                   final checks
+"""
+
+import argparse
+import json
+import pathlib
+import random
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import ntt_model as nm  # noqa: E402
+from ntt_field import field  # noqa: E402
+
+DRING_BASE = 0x1_0000_0000
+CRING_BASE = 0x1_0100_0000
+ARRAY_REGION = 0x2_0000_0000
+JOB_STRIDE = 0x0100_0000
+ARRAY_STRIDE = 0x0040_0000
+ELEM_BYTES = 32
+SLOT_BYTES = 128
+ALIGN = 512
+SPACE_END = 1 << 64
+
+STATUS = {"OK": 0, "BAD_INPUT": 1, "BAD_DESC": 2, "DESC_ERROR": 3, "ABORTED": 4, "PERM_FAULT": 5,
+          "BUFFER_ERROR": 6, "WRITE_ERROR": 7}
+REASON = {"NONE": 0, "BUS_ERROR": 1, "RANGE": 2, "CHECKSUM": 3, "SCALE": 4, "ECC": 5,
+          "ELEMENT_SUM": 6, "TIMEOUT": 7, "DESC_SIZE": 8, "DESC_ALIGN": 9, "DESC_SPACE": 10,
+          "DESC_OVERLAP": 11, "DESC_SHIFT": 12, "DESC_RSVD": 13, "TABLE": 14}
+PASS_CODE = {"single": 0, "A": 1, "B": 2, "C": 3, "D": 4, "E": 5}
+RESP = {"SLVERR": 2, "DECERR": 3}
+ACTIONS = {"abort": 0, "reset": 1, "corrupt": 2, "upset": 3, "timeout": 4}
+EVENTS = {"desc": 0, "read": 1, "written": 2, "reset": 3}
+RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]
+
+# Upset targets of the testbench, by name
+UPSET_TARGETS = {
+    "landing": 0, "tile": 1, "delay": 2, "reorder": 3, "twiddle": 4, "factor": 5, "weight": 6,
+    "wbuf": 7, "core_mul": 16, "scale_data_mul": 17, "scale_factor_mul": 18, "check_mul": 19,
+    "scale_copy_mul": 20,
+}
+
+
+class Case:
+    def __init__(self, spec):
+        self.spec = spec
+        build = spec["build"]
+        self.bits = build["field_bits"]
+        self.sub = build["sub_log_max"]
+        self.log_max = 2 * self.sub
+        self.fld = field(self.bits)
+        self.p = self.fld.p
+        self.rng = random.Random(spec.get("seed", 1))
+        self.lines = []
+        self.head = 0
+        self.seq = 0
+
+    def emit(self, *words):
+        self.lines.append(" ".join(str(w) for w in words))
+
+    def emit_values(self, keyword, prefix, values):
+        self.lines.append(f"{keyword} {prefix} {len(values)}")
+        for start in range(0, len(values), 8):
+            self.lines.append(" ".join(f"{v:x}" for v in values[start:start + 8]))
+
+    # VALUES
+    def value(self, spec):
+        if isinstance(spec, int):
+            return spec
+        names = {"p": self.p, "top": 1 << self.bits, "all": (1 << 256) - 1}
+        return int(eval(spec, {"__builtins__": {}}, names))  # case files are project inputs
+
+    def make_input(self, kind, count):
+        p = self.p
+        if kind == "zero":
+            return [0] * count
+        if kind == "one":
+            return [1] * count
+        if kind == "p_minus_1":
+            return [p - 1] * count
+        if kind == "edges":
+            pick = [0, 1, p - 1]
+            return [pick[i % 3] if self.rng.random() < 0.5 else self.rng.randrange(p)
+                    for i in range(count)]
+        return [self.rng.randrange(p) for _ in range(count)]
+
+    # DESCRIPTOR CHECKS, IN THE ORDER OF THE SPECIFICATION
+    def refusal(self, d):
+        n, batch, flags = d["log_size"], d["batch"], d["flags"]
+        coset = flags >> 1 & 1
+        if flags & ~3 or any(d["rsvd"]):
+            return "DESC_RSVD"
+        if n == 0 or n > self.log_max or batch == 0 or batch << n > 1 << self.log_max:
+            return "DESC_SIZE"
+        six_step = n > self.sub
+        if d["src"] % ALIGN or d["dst"] % ALIGN or (six_step and d["scratch"] % ALIGN):
+            return "DESC_ALIGN"
+        length = batch << n << 5
+        arrays = [d["src"], d["dst"]] + ([d["scratch"]] if six_step else [])
+        if any(base + length > SPACE_END for base in arrays):
+            return "DESC_SPACE"
+
+        def overlap(a, b):
+            return a < b + length and b < a + length
+        if overlap(d["src"], d["dst"]) or (six_step and (overlap(d["src"], d["scratch"]) or
+                                                         overlap(d["dst"], d["scratch"]))):
+            return "DESC_OVERLAP"
+        if coset and (d["shift"] >= self.p or d["shift_inv"] >= self.p or
+                      d["shift"] * d["shift_inv"] % self.p != 1):
+            return "DESC_SHIFT"
+        return None
+
+    @staticmethod
+    def descriptor_beats(d):
+        raw = bytearray(128)
+        raw[0:8] = d["src"].to_bytes(8, "little")
+        raw[8:16] = d["dst"].to_bytes(8, "little")
+        raw[16:24] = d["scratch"].to_bytes(8, "little")
+        raw[24] = d["log_size"] & 0xFF
+        raw[25] = d["flags"] & 0xFF
+        raw[28:32] = (d["batch"] & 0xFFFFFFFF).to_bytes(4, "little")
+        raw[32:40] = d["tag"].to_bytes(8, "little")
+        raw[64:96] = d["shift"].to_bytes(32, "little")
+        raw[96:128] = d["shift_inv"].to_bytes(32, "little")
+        for offset, value in d["rsvd_bytes"]:
+            raw[offset] = value
+        return [int.from_bytes(raw[i:i + 32], "little") for i in range(0, 128, 32)]
+
+    # ONE JOB
+    def job(self, job):
+        seq = self.seq
+        self.seq += 1
+        n = job.get("n", 1)
+        batch = job.get("batch", 1)
+        inverse = bool(job.get("inverse", False))
+        coset = bool(job.get("coset", False))
+        six_step = n > self.sub
+        count = batch << n
+        base = ARRAY_REGION + seq * JOB_STRIDE
+        place = job.get("place", {})
+        src = self.value(place.get("src", base))
+        dst = self.value(place.get("dst", base + ARRAY_STRIDE))
+        scratch = self.value(place.get("scratch", base + 2 * ARRAY_STRIDE))
+
+        if coset:
+            shift = self.value(job["shift"]) if "shift" in job else self.rng.randrange(2, self.p)
+            shift_inv = pow(shift, -1, self.p) if shift % self.p else 0
+        else:
+            shift, shift_inv = 0, 0
+            if job.get("ignored_shift"):
+                shift, shift_inv = self.rng.randrange(1 << 256), self.rng.randrange(1 << 256)
+        tag = job.get("tag", self.rng.randrange(1, 1 << 64))
+        desc = {"src": src, "dst": dst, "scratch": scratch, "log_size": n,
+                "flags": int(inverse) | int(coset) << 1, "batch": batch, "tag": tag,
+                "shift": shift, "shift_inv": shift_inv, "rsvd_bytes": []}
+        for key, value in job.get("desc", {}).items():
+            if key == "rsvd":
+                desc["rsvd_bytes"] = [tuple(item) for item in value]
+            else:
+                desc[key] = self.value(value)
+        desc["rsvd"] = [v for o, v in desc["rsvd_bytes"] if o in range(26, 28) or o in range(40, 64)]
+        beats = self.descriptor_beats(desc)
+        reason = self.refusal(desc)
+        name = job.get("name", self.describe(n, batch, inverse, coset))
+
+        slot = self.head
+        self.head = (self.head + 1) % (1 << self.ring_log2)
+        want = {"status": "OK", "reason": "NONE", "pass": 0, "index": 0, "tag": tag, "retries": 0,
+                "passes": 1 if not six_step else 5}
+        noaccess = reason is not None
+
+        if "desc_error" in job:
+            slot_addr = DRING_BASE + slot * SLOT_BYTES
+            self.emit("rderr", f"{slot_addr:x}", f"{slot_addr + SLOT_BYTES:x}", RESP[job["desc_error"]])
+            want.update(status="DESC_ERROR", reason="BUS_ERROR", tag=0, passes=0)
+            noaccess = True
+        elif reason is not None:
+            want.update(status="BAD_DESC", reason=reason, passes=0)
+        self.emit("job", seq, count, int(noaccess), *(f"{b:x}" for b in beats), name)
+
+        if not noaccess:
+            self.emit("region", seq, 0, f"{src:x}", f"{src + count * ELEM_BYTES - 1:x}")
+            self.emit("region", seq, 1, f"{dst:x}", f"{dst + count * ELEM_BYTES - 1:x}")
+            if six_step:
+                self.emit("region", seq, 1, f"{scratch:x}", f"{scratch + count * ELEM_BYTES - 1:x}")
+            self.arrays(job, seq, want, n, batch, inverse, coset, shift, shift_inv, src, dst, scratch)
+
+        want.update(job.get("expect", {}))
+        self.record(seq, want, job)
+        if job.get("check", True) is False:
+            self.emit("unchecked", seq)
+        if "setup" in job:
+            self.emit("setup", seq, job["setup"])
+        if "rate" in job:
+            rate = job["rate"]
+            passes = 5 if six_step else 1
+            if "min_rate" in rate:
+                self.emit("rate", seq, rate["name"], 0, rate["min_rate"], count * passes)
+            else:
+                self.emit("rate", seq, rate["name"], 1, rate["max_cycles"], count * passes)
+        for action in job.get("actions", []):
+            self.action(seq, action, src, dst, scratch)
+        return seq
+
+    def describe(self, n, batch, inverse, coset):
+        words = ["inverse" if inverse else "forward"]
+        if coset:
+            words.append("coset")
+        words.append(f"n={n}")
+        if batch > 1:
+            words.append(f"B={batch}")
+        return " ".join(words)
+
+    def arrays(self, job, seq, want, n, batch, inverse, coset, shift, shift_inv, src, dst, scratch):
+        count = batch << n
+        six_step = n > self.sub
+        plan = nm.pass_plan(n, self.sub, inverse, coset)
+        bases = {"src": src, "dst": dst, "scratch": scratch}
+
+        values = self.make_input(job.get("input", "random"), count)
+        range_bad = []
+        for bad in job.get("bad", []):
+            values[bad["index"]] = self.value(bad["value"])
+            range_bad.append(bad["index"])
+        self.emit_values("src", f"{src:x}", values)
+        dst_fill = [self.rng.randrange(self.p) for _ in range(count)]
+        scratch_fill = [self.rng.randrange(self.p) for _ in range(count)] if six_step else []
+        self.emit_values("fill", f"{dst:x}", dst_fill)
+        if six_step:
+            self.emit_values("fill", f"{scratch:x}", scratch_fill)
+
+        # ERROR RANGES
+        read_bad = {"src": set(), "dst": set(), "scratch": set()}
+        for error in job.get("read_error", []):
+            lo = bases[error["array"]] + error["index"] * ELEM_BYTES
+            hi = lo + error.get("count", 1) * ELEM_BYTES
+            self.emit("rderr", f"{lo:x}", f"{hi:x}", RESP[error.get("resp", "SLVERR")])
+            read_bad[error["array"]].update(range(error["index"], error["index"] + error.get("count", 1)))
+        write_bad = {"dst": set(), "scratch": set()}
+        for error in job.get("write_error", []):
+            lo = bases[error["array"]] + error["index"] * ELEM_BYTES
+            hi = lo + error.get("count", 1) * ELEM_BYTES
+            self.emit("wrerr", f"{lo:x}", f"{hi:x}", RESP[error.get("resp", "SLVERR")])
+            write_bad[error["array"]].update(range(error["index"], error["index"] + error.get("count", 1)))
+        corrupt = {}
+        for action in job.get("actions", []):
+            if action["kind"] == "corrupt":
+                corrupt.setdefault(action["array"], set()).add(action["index"])
+
+        # FIRST FAILING PASS
+        for number, plan_pass in enumerate(plan):
+            reads = plan_pass.reads
+            if number == 0:
+                bus, rng_bad = read_bad["src"], set(range_bad)
+            else:
+                bus, rng_bad = read_bad[reads], corrupt.get(reads, set())
+            first = nm.first_bad(plan_pass, n, batch, bus | rng_bad)
+            if first is not None:
+                want.update(status="BAD_INPUT" if number == 0 else "BUFFER_ERROR",
+                            reason="BUS_ERROR" if first in bus else "RANGE",
+                            index=first, passes=number + 1,
+                            **{"pass": PASS_CODE[plan_pass.name]})
+                return
+            if write_bad.get(plan_pass.writes):
+                want.update(status="WRITE_ERROR", reason="BUS_ERROR", passes=number + 1,
+                            **{"pass": PASS_CODE[plan_pass.name]})
+                return
+
+        result = nm.run_job(self.fld, values, n, batch, inverse, coset, shift, shift_inv,
+                            self.sub, dst_fill, scratch_fill if six_step else None)
+        self.emit_values("expect", f"{seq} {dst:x}", result.dst)
+        if six_step:
+            self.emit_values("expect", f"{seq} {scratch:x}", result.scratch)
+
+    def record(self, seq, want, job):
+        word0 = STATUS[want["status"]] | REASON[want["reason"]] << 4 | want["pass"] << 8
+        words = [word0, want["index"], want["tag"] & 0xFFFFFFFF, want["tag"] >> 32,
+                 want["retries"], want["passes"]]
+        mask = 0
+        unchecked = set(job.get("mask", []))
+        if "retry" in job:
+            unchecked |= {"retries", "passes"}
+            low, high = job["retry"]
+            base = -1 if "passes" in job.get("mask", []) else want["passes"]
+            self.emit("retry", seq, low, high, base)
+        for i, name in enumerate(RECORD_FIELDS):
+            if name not in unchecked:
+                mask |= 1 << i
+        self.emit("record", seq, f"{mask:x}", *(f"{w:x}" for w in words))
+
+    def action(self, seq, action, src, dst, scratch):
+        kind = ACTIONS[action["kind"]]
+        addr, value, target = 0, 0, 0
+        if action["kind"] == "corrupt":
+            addr = {"src": src, "dst": dst, "scratch": scratch}[action["array"]] + action["index"] * ELEM_BYTES
+            value = self.value(action["value"])
+        if action["kind"] == "timeout":
+            value = action["value"]
+        if action["kind"] == "upset":
+            target = UPSET_TARGETS[action["target"]]
+        self.emit("act", kind, seq, EVENTS[action.get("event", "desc")], action.get("pass", 0),
+                  action.get("delay", 0), f"{addr:x}", f"{value:x}", target, action.get("nth", 1),
+                  action.get("bit", 0))
+
+    # WHOLE CASE
+    def build(self):
+        spec = self.spec
+        memory = spec.get("memory", {})
+        self.emit("cfg", self.bits, self.sub)
+        self.emit("watchdog", spec.get("watchdog_cycles", 1_000_000))
+        self.emit("mem", memory.get("latency", 200), memory.get("stall_percent", 25),
+                  int(memory.get("reorder", True)), spec.get("seed", 1))
+        if "pass_timeout" in spec:
+            self.emit("timeout", f"{spec['pass_timeout']:x}")
+        self.emit("rings", f"{DRING_BASE:x}", f"{CRING_BASE:x}")
+        self.emit("reset")
+        phases = spec.get("phases", [{"jobs": spec.get("jobs", [])}])
+        for phase in phases:
+            if phase.get("reset"):
+                self.emit("reset")
+                self.head = 0
+                continue
+            self.ring_log2 = phase.get("ring_log2", 4)
+            jobs = [self.job(job) for job in phase["jobs"]]
+            self.stalls(phase)
+
+            # A reset ends the run, so the job it meets and every later one are not checked
+            cut = [i for i, job in enumerate(phase["jobs"])
+                   if any(a["kind"] == "reset" for a in job.get("actions", []))]
+            if cut:
+                for seq in jobs[cut[0]:]:
+                    self.emit("unchecked", seq)
+            for seq in jobs:
+                self.emit("post", seq)
+            self.emit("run", self.ring_log2)
+            if cut:
+                self.head = 0
+        if "inflight_min" in spec:
+            self.emit("inflight", spec["inflight_min"])
+        for name, (low, high) in spec.get("counts", {}).items():
+            self.emit("count", name, low, high)
+        self.emit("end")
+        return "\n".join(self.lines) + "\n"
+
+    def stalls(self, phase):
+        for stall in phase.get("stalls", []):
+            seq = stall["job"]
+            base = ARRAY_REGION + seq * JOB_STRIDE + {"src": 0, "dst": 1, "scratch": 2}[stall["array"]] * ARRAY_STRIDE
+            addr = base + stall["index"] * ELEM_BYTES
+            self.emit("stall", f"{addr:x}", stall.get("nth", 1), stall["cycles"])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    args = parser.parse_args()
+    spec = json.loads(pathlib.Path(args.case).read_text())
+    out = pathlib.Path(args.outdir)
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "case.txt").write_text(Case(spec).build())
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
