@@ -103,10 +103,11 @@ class Case:
             self.lines.append(" ".join(f"{v:x}" for v in values[start:start + 8]))
 
     # VALUES
-    def value(self, spec):
+    def value(self, spec, places=None):
         if isinstance(spec, int):
             return spec
         names = {"p": self.p, "top": 1 << self.bits, "all": (1 << 256) - 1}
+        names.update(places or {})
         return int(eval(spec, {"__builtins__": {}}, names))  # case files are project inputs
 
     def make_input(self, kind, count):
@@ -192,11 +193,12 @@ class Case:
         desc = {"src": src, "dst": dst, "scratch": scratch, "log_size": n,
                 "flags": int(inverse) | int(coset) << 1, "batch": batch, "tag": tag,
                 "shift": shift, "shift_inv": shift_inv, "rsvd_bytes": []}
+        places = {"src": src, "dst": dst, "scratch": scratch}
         for key, value in job.get("desc", {}).items():
             if key == "rsvd":
                 desc["rsvd_bytes"] = [tuple(item) for item in value]
             else:
-                desc[key] = self.value(value)
+                desc[key] = self.value(value, places)
         desc["rsvd"] = [v for o, v in desc["rsvd_bytes"] if o in range(26, 28) or o in range(40, 64)]
         beats = self.descriptor_beats(desc)
         reason = self.refusal(desc)
@@ -257,6 +259,8 @@ class Case:
         bases = {"src": src, "dst": dst, "scratch": scratch}
 
         values = self.make_input(job.get("input", "random"), count)
+        for i, value in enumerate(job.get("values", [])):
+            values[i] = self.value(value)
         range_bad = []
         for bad in job.get("bad", []):
             values[bad["index"]] = self.value(bad["value"])
