@@ -62,6 +62,8 @@ def sim_command(case, path, work, simulator):
                 "--define", f"GV_NTT_FIELD_BITS={build['field_bits']}",
                 "--define", f"GV_NTT_SUB_LOG_MAX={build['sub_log_max']}",
                 "--plusarg", f"+case={work / 'data' / 'case.txt'}"]
+        for define in case.get("defines", []):
+            cmd += ["--define", define]
         for plusarg in case.get("plusargs", []):
             cmd += ["--plusarg", plusarg]
         if case.get("random_init", True):
