@@ -30,9 +30,11 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
                                         cycle, 1 within TARGET cycles
   inflight MIN                          least peak of 512-byte reads in flight
   count NAME MIN MAX                    register value at the end, MAX -1 for none
-  act KIND SEQ EVENT PASS DELAY ADDR VALUE TARGET NTH BIT
+  act KIND SEQ EVENT PASS DELAY ADDR VALUE TARGET NTH
                                         KIND 0 abort, 1 reset, 2 write VALUE at ADDR as another
-                                        master, 3 upset, 4 write PASS_TIMEOUT with VALUE; EVENT 0
+                                        master, 3 upset of TARGET with the bit mask VALUE at its
+                                        NTH write or product (the word NTH of a table), 4 write
+                                        PASS_TIMEOUT with VALUE; EVENT 0
                                         the job's descriptor read, 1 the first read of its attempt
                                         PASS, 2 the last write response of that attempt, 3 the
                                         release of reset PASS; DELAY cycles after it
@@ -341,9 +343,9 @@ class Case:
             value = action["value"]
         if action["kind"] == "upset":
             target = UPSET_TARGETS[action["target"]]
+            value = sum(1 << b for b in action.get("bits", [0]))
         self.emit("act", kind, seq, EVENTS[action.get("event", "desc")], action.get("pass", 0),
-                  action.get("delay", 0), f"{addr:x}", f"{value:x}", target, action.get("nth", 1),
-                  action.get("bit", 0))
+                  action.get("delay", 0), f"{addr:x}", f"{value:x}", target, action.get("nth", 1))
 
     # WHOLE CASE
     def build(self):
@@ -356,6 +358,8 @@ class Case:
         if "pass_timeout" in spec:
             self.emit("timeout", f"{spec['pass_timeout']:x}")
         self.emit("rings", f"{DRING_BASE:x}", f"{CRING_BASE:x}")
+        for action in spec.get("reset_actions", []):
+            self.action(-1, dict(action, event="reset"), 0, 0, 0)
         self.emit("reset")
         phases = spec.get("phases", [{"jobs": spec.get("jobs", [])}])
         for phase in phases:

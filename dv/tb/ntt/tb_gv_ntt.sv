@@ -287,7 +287,6 @@ module tb_gv_ntt;
     logic [AXI_DATA_BITS-1:0] value;
     int target;
     int nth;
-    int bit0;
     bit armed;
     bit done;
     longint unsigned due;
@@ -831,9 +830,9 @@ module tb_gv_ntt;
         end
         "act": begin
           action_t act;
-          code = $fscanf(fd, "%d %d %d %d %d %h %h %d %d %d", act.kind, act.seq, act.event_kind,
-                         act.pass, act.delay, act.addr, act.value, act.target, act.nth, act.bit0);
-          if (code != 10) finish_test("bad act line in the case file");
+          code = $fscanf(fd, "%d %d %d %d %d %h %h %d %d", act.kind, act.seq, act.event_kind,
+                         act.pass, act.delay, act.addr, act.value, act.target, act.nth);
+          if (code != 9) finish_test("bad act line in the case file");
           act.armed = 1'b0;
           act.done  = 1'b0;
           act.due   = 0;
