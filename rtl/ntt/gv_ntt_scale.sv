@@ -245,6 +245,15 @@ module gv_ntt_scale
     assign scrub_hit[b] = scrub_q[3] && (scrub_bank_q[3] == BANK_SEL_BITS'(b));
   end
 
+  logic [FIELD_BITS-1:0] scrub_data;
+
+  always_comb begin
+    scrub_data = '0;
+    for (int b = 0; b < FACTOR_BANKS; b++) begin
+      if (scrub_hit[b]) scrub_data = scrub_data | bank_rdata[b];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tbl_rvalid_o     <= 1'b0;
@@ -255,7 +264,7 @@ module gv_ntt_scale
       tbl_rvalid_o     <= scrub_q[3];
       tbl_rcorrected_o <= |(bank_corrected & scrub_hit);
       tbl_rlost_o      <= |(bank_lost & scrub_hit);
-      tbl_rdata_o      <= scrub_q[3] ? bank_rdata[scrub_bank_q[3]] : '0;
+      tbl_rdata_o      <= scrub_data;
     end
   end
 
