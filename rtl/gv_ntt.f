@@ -16,3 +16,13 @@ lib/gv_fmul_core.sv
 lib/gv_mont_mul.sv
 lib/gv_axi_rd.sv
 lib/gv_axi_wr.sv
+ntt/gv_ntt_regs.sv
+ntt/gv_ntt_desc.sv
+ntt/gv_ntt_job.sv
+ntt/gv_ntt_host.sv
+ntt/gv_ntt_scale_copy.sv
+ntt/gv_ntt_scale.sv
+ntt/gv_ntt_core_stage.sv
+ntt/gv_ntt_core_reorder.sv
+ntt/gv_ntt_core.sv
+ntt/gv_ntt_check.sv

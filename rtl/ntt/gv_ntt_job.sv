@@ -1,0 +1,785 @@
+// Job controller of the NTT engine: ring, setup, passes, stops and records.
+module gv_ntt_job
+  import gv_pkg::*;
+  import gv_ntt_pkg::*;
+#(
+    parameter int FIELD_BITS = 255,
+    parameter int SUB_LOG_MAX = 12,
+    parameter int OUTSTANDING_BITS = 5,
+    localparam int RING_BITS = 16,
+    localparam int RECORD_BITS = NTT_RECORD_BEATS * AXI_DATA_BITS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // REGISTERS
+    input  logic                     enable_i,
+    input  logic                     abort_i,
+    input  logic                     halted_i,
+    input  logic [AXI_ADDR_BITS-1:0] dring_base_i,
+    input  logic [AXI_ADDR_BITS-1:0] cring_base_i,
+    input  logic [    RING_BITS-1:0] ring_mask_i,
+    input  logic [    RING_BITS-1:0] ring_tail_i,
+    output logic [    RING_BITS-1:0] ring_head_o,
+    output logic                     busy_o,
+    output logic                     done_ok_o,
+    output logic                     done_error_o,
+    output logic                     werr_o,
+    output logic                     pfault_o,
+    output logic                     retry_o,
+    output logic                     timeout_o,
+    output logic                     pass_o,
+    input  logic [             31:0] pass_timeout_i,
+
+    // DESCRIPTOR READS
+    output logic     desc_req_valid_o,
+    input  logic     desc_req_ready_i,
+    output rd_req_t  desc_req_o,
+    input  logic     desc_beat_valid_i,
+    input  rd_beat_t desc_beat_i,
+
+    // DATA READS
+    output logic                        ing_block_o,
+    input  logic [OUTSTANDING_BITS-1:0] ing_outstanding_i,
+
+    // PASS CONTROL
+    output logic                  pass_start_o,
+    output gv_ntt_pkg::pass_cfg_t pass_cfg_o,
+    output logic                  flush_o,
+    output logic                  stop_o,
+    output logic                  pass_active_o,
+    output logic                  store_channel_o,  // the store may own the write channel
+    input  logic                  record_channel_i, // the record writer owns it
+
+    // UNIT STATUS, REGISTERED
+    input logic                                     units_idle_i,
+    input logic                                     progress_i,
+    input logic                                     fetch_done_i,
+    input logic                                     xpose_done_i,
+    input logic                                     check_done_i,
+    input logic                                     store_written_i,
+    input logic                                     store_werr_i,
+    input logic                                     write_quiet_i,
+    input logic                                     bad_i,
+    input ntt_reason_e                              bad_reason_i,
+    input logic        [gv_ntt_pkg::INDEX_BITS-1:0] bad_index_i,
+    input pass_err_t                                unit_err_i,
+
+    // SETUP
+    output logic                  prepare_o,
+    output logic [  LOG_BITS-1:0] log_n_o,
+    output logic                  inverse_o,
+    output logic                  coset_o,
+    output logic [FIELD_BITS-1:0] shift_o,
+    output logic [FIELD_BITS-1:0] shift_inv_o,
+    output logic                  rebuild_o,
+    output logic                  setup_abort_o,
+    input  logic                  shift_done_i,
+    input  logic                  shift_ok_i,
+    input  logic                  setup_ready_i,
+    input  logic                  tables_ready_i,
+    input  logic                  setup_fault_i,
+
+    // COMPLETION RECORD
+    output logic                          record_valid_o,
+    input  logic                          record_ready_i,
+    output logic      [AXI_ADDR_BITS-1:0] record_addr_o,
+    output logic      [  RECORD_BITS-1:0] record_data_o,
+    input  logic                          record_done_i,
+    input  axi_resp_e                     record_resp_i
+);
+
+  `include "gv_assert.svh"
+
+  localparam int LOG_MAX = log_max(SUB_LOG_MAX);
+  localparam int RECORD_COUNT_BITS = 8;
+  localparam int SLOT_SHIFT = $clog2(NTT_DESC_BYTES);
+  localparam int HALF_BITS = AXI_ADDR_BITS / 2;
+
+  // Setup and the units see a request one or more cycles after it is made,
+  // so their level outputs are read only this many cycles after it.
+  localparam int SETTLE = 4;
+  localparam int SETTLE_BITS = $clog2(SETTLE + 1);
+
+  // RECORD LAYOUT (bit offsets)
+  localparam int REC_STATUS = 0;
+  localparam int REC_REASON = 4;
+  localparam int REC_PASS = 8;
+  localparam int REC_INDEX = 32;
+  localparam int REC_TAG = 64;
+  localparam int REC_RETRIES = 128;
+  localparam int REC_PASSES = 160;
+
+  typedef enum logic [4:0] {
+    J_IDLE,
+    J_ADDR_LOW,
+    J_ADDR_HIGH,
+    J_DESC_REQ,
+    J_DESC_BEATS,
+    J_CHECK,
+    J_SHIFT_WAIT,
+    J_SETUP_WAIT,
+    J_ARM,
+    J_RUN,
+    J_STOP,
+    J_FLUSH,
+    J_REBUILD,
+    J_RECORD_REQ,
+    J_RECORD_WAIT
+  } job_state_e;
+
+  // What follows the flush of a pass
+  typedef enum logic [1:0] {
+    AFTER_END,    // write the record
+    AFTER_NEXT,   // start the next pass
+    AFTER_RETRY,  // rebuild the tables and run the pass again
+    AFTER_CLEAN   // flush left over from a hung job, then the first pass
+  } after_e;
+
+  job_state_e state_q, last_state_q;
+  logic moved;
+
+  assign moved = (state_q != last_state_q);
+
+  // DESCRIPTOR
+  logic check_start_q, check_done, check_busy;
+  ntt_reason_e check_reason;
+  logic [AXI_ADDR_BITS-1:0] src, dst, scratch;
+  logic [LOG_BITS-1:0] log_n;
+  logic inverse, coset, six_step;
+  logic [gv_ntt_pkg::COUNT_BITS-1:0] count;
+  logic [63:0] tag;
+
+  gv_ntt_desc #(
+      .FIELD_BITS (FIELD_BITS),
+      .SUB_LOG_MAX(SUB_LOG_MAX)
+  ) u_desc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .capture_i  (desc_beat_valid_i && (state_q == J_DESC_BEATS)),
+      .beat_data_i(desc_beat_i.data),
+      .start_i    (check_start_q),
+      .busy_o     (check_busy),
+      .done_o     (check_done),
+      .reason_o   (check_reason),
+      .src_o      (src),
+      .dst_o      (dst),
+      .scratch_o  (scratch),
+      .log_n_o    (log_n),
+      .inverse_o  (inverse),
+      .coset_o    (coset),
+      .six_step_o (six_step),
+      .count_o    (count),
+      .tag_o      (tag),
+      .shift_o    (shift_o),
+      .shift_inv_o(shift_inv_o)
+  );
+
+  // PASS PLAN
+  function automatic gv_ntt_pkg::pass_cfg_t plan(
+      input pass_id_e id, input logic [AXI_ADDR_BITS-1:0] src_addr,
+      input logic [AXI_ADDR_BITS-1:0] dst_addr, input logic [AXI_ADDR_BITS-1:0] scratch_addr,
+      input logic [gv_ntt_pkg::COUNT_BITS-1:0] elems, input logic [LOG_BITS-1:0] n, input logic inv,
+      input logic shifted);
+    gv_ntt_pkg::pass_cfg_t cfg;
+    logic [LOG_BITS-1:0] log_r, log_c, w_shift;
+    log_r = (n + 1'b1) >> 1;
+    log_c = n >> 1;
+    w_shift = LOG_BITS'(LOG_MAX) - n;
+    cfg = '0;
+    cfg.id = id;
+    cfg.count = elems;
+    cfg.log_n = n;
+    cfg.inverse = inv;
+    cfg.base = BASE_NONE;
+    cfg.exp_mode = EXP_CONCAT;
+    unique case (id)
+      PASS_ONE: begin
+        cfg.first = 1'b1;
+        cfg.src   = src_addr;
+        cfg.dst   = dst_addr;
+        cfg.log_m = n;
+        if (inv) begin
+          cfg.base = BASE_HINV;
+          cfg.scale_output = 1'b1;
+        end else if (shifted) begin
+          cfg.base = BASE_H;
+        end
+      end
+      PASS_A: begin
+        cfg.first = 1'b1;
+        cfg.transpose = 1'b1;
+        cfg.src = src_addr;
+        cfg.dst = dst_addr;
+        cfg.log_x = log_r;
+        cfg.log_y = log_c;
+      end
+      PASS_B: begin
+        cfg.src   = dst_addr;
+        cfg.dst   = scratch_addr;
+        cfg.log_m = log_r;
+        if (inv) begin
+          cfg.base = BASE_W;
+          cfg.scale_output = 1'b1;
+          cfg.exp_mode = EXP_PRODUCT;
+          cfg.w_shift = w_shift;
+          cfg.w_negate = 1'b1;
+        end else if (shifted) begin
+          cfg.base = BASE_H;
+          cfg.exp_shift = log_c;
+        end
+      end
+      PASS_C: begin
+        cfg.transpose = 1'b1;
+        cfg.src = scratch_addr;
+        cfg.dst = dst_addr;
+        cfg.log_x = log_c;
+        cfg.log_y = log_r;
+      end
+      PASS_D: begin
+        cfg.src = dst_addr;
+        cfg.dst = scratch_addr;
+        cfg.log_m = log_c;
+        cfg.weight_region = (log_c != log_r);
+        if (inv) begin
+          cfg.base = BASE_HINV;
+          cfg.scale_output = 1'b1;
+          cfg.exp_shift = log_r;
+        end else begin
+          cfg.base = BASE_W;
+          cfg.exp_mode = EXP_PRODUCT;
+          cfg.w_shift = w_shift;
+        end
+      end
+      default: begin
+        cfg.transpose = 1'b1;
+        cfg.src = scratch_addr;
+        cfg.dst = dst_addr;
+        cfg.log_x = log_r;
+        cfg.log_y = log_c;
+      end
+    endcase
+    return cfg;
+  endfunction
+
+  // RING STATE
+  logic [RING_BITS-1:0] head_q, active_mask_q;
+  logic [AXI_ADDR_BITS-1:0] active_dring_q, active_cring_q;
+  logic [HALF_BITS:0] desc_low_q, record_low_q;
+  logic [AXI_ADDR_BITS-1:0] desc_addr_q, record_addr_q;
+  logic [HALF_BITS-1:0] slot_offset;
+  logic desc_error_q;
+
+  assign slot_offset = HALF_BITS'(head_q) << SLOT_SHIFT;
+
+  // PASS STATE
+  pass_id_e pass_q;
+  gv_ntt_pkg::pass_cfg_t pass_cfg_q;
+  logic retry_q, unclean_q, abort_q, fault_prev_q;
+  logic start_q, flush_q, stop_q, prepare_q, rebuild_q, setup_abort_q;
+  after_e after_q;
+  logic last_pass, pass_done;
+  pass_id_e next_pass;
+  ntt_reason_e err_reason;
+
+  assign last_pass = !six_step || (pass_q == PASS_E);
+  assign next_pass = pass_id_e'(pass_q + 1'b1);
+  assign pass_done = fetch_done_i && store_written_i &&
+      (pass_cfg_q.transpose ? xpose_done_i : check_done_i);
+
+  always_comb begin
+    if (unit_err_i.ecc) err_reason = NRSN_ECC;
+    else if (unit_err_i.scale) err_reason = NRSN_SCALE;
+    else if (unit_err_i.sum) err_reason = NRSN_ELEMENT_SUM;
+    else err_reason = NRSN_CHECKSUM;
+  end
+
+  // JOB OUTCOME
+  ntt_status_e status_q;
+  ntt_reason_e reason_q;
+  pass_id_e fail_pass_q;
+  logic [gv_ntt_pkg::INDEX_BITS-1:0] index_q;
+  logic [RECORD_COUNT_BITS-1:0] retries_q, passes_q;
+  logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q, pass_evt_q;
+  logic record_sent_q;
+
+  // SETTLE AND TIME-OUT COUNTS
+  // The stall count restarts with every state, so a count left from the
+  // state before can never end the one after it.
+  logic [SETTLE_BITS-1:0] settle_q;
+  logic settled, timed;
+  logic [31:0] stall_q;
+  logic hit_q, timeout_fire;
+
+  assign settled = !moved && (settle_q == SETTLE_BITS'(SETTLE));
+  assign timed = (state_q inside {J_RUN, J_STOP, J_FLUSH});
+  assign timeout_fire = hit_q && timed && !moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_state_q <= J_IDLE;
+      settle_q <= '0;
+      stall_q <= '0;
+      hit_q <= 1'b0;
+    end else begin
+      last_state_q <= state_q;
+      if (moved) settle_q <= '0;
+      else if (settle_q != SETTLE_BITS'(SETTLE)) settle_q <= settle_q + 1'b1;
+      if (!timed || moved || progress_i) stall_q <= '0;
+      else if (stall_q != '1) stall_q <= stall_q + 1'b1;
+      hit_q <= timed && !moved && !progress_i && (pass_timeout_i != '0) &&
+          (stall_q >= pass_timeout_i);
+    end
+  end
+
+  // STOP EVENTS
+  // Bad input and a write error end the job even while its pass drains for
+  // a retry, so that no retry follows them.
+  logic stop_end;
+
+  assign stop_end = (state_q inside {J_STOP, J_FLUSH}) && (after_q == AFTER_RETRY) &&
+      (store_werr_i || bad_i);
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= J_IDLE;
+      head_q <= '0;
+      active_mask_q <= '0;
+      active_dring_q <= '0;
+      active_cring_q <= '0;
+      desc_low_q <= '0;
+      record_low_q <= '0;
+      desc_addr_q <= '0;
+      record_addr_q <= '0;
+      desc_error_q <= 1'b0;
+      check_start_q <= 1'b0;
+      pass_q <= PASS_ONE;
+      pass_cfg_q <= '0;
+      retry_q <= 1'b0;
+      unclean_q <= 1'b0;
+      abort_q <= 1'b0;
+      fault_prev_q <= 1'b0;
+      start_q <= 1'b0;
+      flush_q <= 1'b0;
+      stop_q <= 1'b0;
+      prepare_q <= 1'b0;
+      rebuild_q <= 1'b0;
+      setup_abort_q <= 1'b0;
+      after_q <= AFTER_END;
+      status_q <= NST_OK;
+      reason_q <= NRSN_NONE;
+      fail_pass_q <= PASS_ONE;
+      index_q <= '0;
+      retries_q <= '0;
+      passes_q <= '0;
+      done_ok_q <= 1'b0;
+      done_error_q <= 1'b0;
+      werr_q <= 1'b0;
+      pfault_q <= 1'b0;
+      retry_evt_q <= 1'b0;
+      timeout_evt_q <= 1'b0;
+      pass_evt_q <= 1'b0;
+      record_sent_q <= 1'b0;
+    end else begin
+      check_start_q <= 1'b0;
+      start_q <= 1'b0;
+      prepare_q <= 1'b0;
+      rebuild_q <= 1'b0;
+      setup_abort_q <= 1'b0;
+      done_ok_q <= 1'b0;
+      done_error_q <= 1'b0;
+      werr_q <= 1'b0;
+      pfault_q <= 1'b0;
+      retry_evt_q <= 1'b0;
+      timeout_evt_q <= 1'b0;
+      pass_evt_q <= 1'b0;
+
+      // An abort is held for the job that is running when it is written.
+      if (abort_i) abort_q <= 1'b1;
+      fault_prev_q <= setup_fault_i;
+
+      if (stop_end) begin
+        fail_pass_q <= pass_q;
+        after_q <= AFTER_END;
+        if (store_werr_i) begin
+          status_q <= NST_WRITE_ERROR;
+          reason_q <= NRSN_BUS_ERROR;
+        end else begin
+          status_q <= pass_cfg_q.first ? NST_BAD_INPUT : NST_BUFFER_ERROR;
+          reason_q <= bad_reason_i;
+          index_q  <= bad_index_i;
+        end
+      end
+      if (state_q == J_ARM)
+        pass_cfg_q <= plan(pass_q, src, dst, scratch, count, log_n, inverse, coset);
+
+      unique case (state_q)
+        // RING FETCH
+        J_IDLE: begin
+          abort_q <= 1'b0;
+          active_mask_q <= ring_mask_i;
+          active_dring_q <= dring_base_i;
+          active_cring_q <= cring_base_i;
+          head_q <= head_q & ring_mask_i;
+          // A table fault of the reset-time build has no job to report it.
+          if (setup_fault_i && !fault_prev_q) pfault_q <= 1'b1;
+          // The halt reaches halted_i a cycle after the job ends, so the
+          // job's own fault pulses also hold the fetch.
+          if (enable_i && !halted_i && !pfault_q && !werr_q && tables_ready_i &&
+              ((head_q & ring_mask_i) != (ring_tail_i & ring_mask_i))) begin
+            state_q <= J_ADDR_LOW;
+          end
+        end
+
+        J_ADDR_LOW: begin
+          desc_low_q <= {1'b0, active_dring_q[HALF_BITS-1:0]} + {1'b0, slot_offset};
+          record_low_q <= {1'b0, active_cring_q[HALF_BITS-1:0]} + {1'b0, slot_offset};
+          desc_error_q <= 1'b0;
+          retries_q <= '0;
+          passes_q <= '0;
+          status_q <= NST_OK;
+          reason_q <= NRSN_NONE;
+          fail_pass_q <= PASS_ONE;
+          index_q <= '0;
+          record_sent_q <= 1'b0;
+          state_q <= J_ADDR_HIGH;
+        end
+
+        J_ADDR_HIGH: begin
+          desc_addr_q <= {
+            active_dring_q[AXI_ADDR_BITS-1:HALF_BITS] + HALF_BITS'(desc_low_q[HALF_BITS]),
+            desc_low_q[HALF_BITS-1:0]
+          };
+          record_addr_q <= {
+            active_cring_q[AXI_ADDR_BITS-1:HALF_BITS] + HALF_BITS'(record_low_q[HALF_BITS]),
+            record_low_q[HALF_BITS-1:0]
+          };
+          state_q <= J_DESC_REQ;
+        end
+
+        J_DESC_REQ: begin
+          if (desc_req_ready_i) state_q <= J_DESC_BEATS;
+        end
+
+        J_DESC_BEATS: begin
+          if (desc_beat_valid_i) begin
+            if (desc_beat_i.resp inside {RESP_SLVERR, RESP_DECERR}) desc_error_q <= 1'b1;
+            if (desc_beat_i.last) begin
+              if (desc_error_q || (desc_beat_i.resp inside {RESP_SLVERR, RESP_DECERR})) begin
+                status_q <= NST_DESC_ERROR;
+                reason_q <= NRSN_BUS_ERROR;
+                state_q  <= J_RECORD_REQ;
+              end else begin
+                check_start_q <= 1'b1;
+                state_q <= J_CHECK;
+              end
+            end
+          end
+        end
+
+        // DESCRIPTOR CHECKS AND SETUP
+        // A refused descriptor is the job's own end, so an abort held during
+        // the fetch and checks is dropped for it. The product check of a
+        // coset job is one of those checks and is waited for.
+        J_CHECK: begin
+          if (check_done) begin
+            if (check_reason != NRSN_NONE) begin
+              status_q <= NST_BAD_DESC;
+              reason_q <= check_reason;
+              state_q  <= J_RECORD_REQ;
+            end else if (abort_q && !coset) begin
+              status_q <= NST_ABORTED;
+              state_q  <= J_RECORD_REQ;
+            end else begin
+              prepare_q <= 1'b1;
+              state_q   <= coset ? J_SHIFT_WAIT : J_SETUP_WAIT;
+            end
+          end
+        end
+
+        J_SHIFT_WAIT: begin
+          if (shift_done_i) begin
+            if (!shift_ok_i) begin
+              status_q <= NST_BAD_DESC;
+              reason_q <= NRSN_DESC_SHIFT;
+              state_q  <= J_RECORD_REQ;
+            end else if (abort_q) begin
+              setup_abort_q <= 1'b1;
+              status_q <= NST_ABORTED;
+              state_q <= J_RECORD_REQ;
+            end else begin
+              state_q <= J_SETUP_WAIT;
+            end
+          end
+        end
+
+        J_SETUP_WAIT, J_REBUILD: begin
+          if (settled && setup_fault_i) begin
+            status_q <= NST_PERM_FAULT;
+            reason_q <= NRSN_TABLE;
+            fail_pass_q <= (state_q == J_REBUILD) ? pass_q : PASS_ONE;
+            state_q <= J_RECORD_REQ;
+          end else if (abort_q) begin
+            setup_abort_q <= 1'b1;
+            status_q <= NST_ABORTED;
+            state_q <= J_RECORD_REQ;
+          end else if (settled && setup_ready_i) begin
+            if (state_q == J_SETUP_WAIT) begin
+              pass_q  <= six_step ? PASS_A : PASS_ONE;
+              retry_q <= 1'b0;
+            end
+            if ((state_q == J_SETUP_WAIT) && unclean_q) begin
+              stop_q  <= 1'b1;
+              after_q <= AFTER_CLEAN;
+              state_q <= J_STOP;
+            end else begin
+              state_q <= J_ARM;
+            end
+          end
+        end
+
+        // PASSES
+        // The flush before this state leaves no write without its response,
+        // so the reads of the pass come after every write of the pass before.
+        J_ARM: begin
+          if (abort_q) begin
+            status_q <= NST_ABORTED;
+            state_q  <= J_RECORD_REQ;
+          end else if (settled && units_idle_i && setup_ready_i) begin
+            start_q <= 1'b1;
+            pass_evt_q <= 1'b1;
+            passes_q <= passes_q + 1'b1;
+            state_q <= J_RUN;
+          end
+        end
+
+        J_RUN: begin
+          if (store_werr_i) begin
+            status_q <= NST_WRITE_ERROR;
+            reason_q <= NRSN_BUS_ERROR;
+            fail_pass_q <= pass_q;
+            stop_q <= 1'b1;
+            after_q <= AFTER_END;
+            state_q <= J_STOP;
+          end else if (bad_i) begin
+            status_q <= pass_cfg_q.first ? NST_BAD_INPUT : NST_BUFFER_ERROR;
+            reason_q <= bad_reason_i;
+            index_q <= bad_index_i;
+            fail_pass_q <= pass_q;
+            stop_q <= 1'b1;
+            after_q <= AFTER_END;
+            state_q <= J_STOP;
+          end else if (unit_err_i != '0) begin
+            stop_q  <= 1'b1;
+            state_q <= J_STOP;
+            if (retry_q) begin
+              status_q <= NST_PERM_FAULT;
+              reason_q <= err_reason;
+              fail_pass_q <= pass_q;
+              after_q <= AFTER_END;
+            end else begin
+              after_q <= AFTER_RETRY;
+            end
+          end else if (pass_done) begin
+            flush_q <= 1'b1;
+            after_q <= last_pass ? AFTER_END : AFTER_NEXT;
+            state_q <= J_FLUSH;
+          end else if (timeout_fire && retry_q) begin
+            timeout_evt_q <= 1'b1;
+            status_q <= NST_PERM_FAULT;
+            reason_q <= NRSN_TIMEOUT;
+            fail_pass_q <= pass_q;
+            stop_q <= 1'b1;
+            after_q <= AFTER_END;
+            state_q <= J_STOP;
+          end else if (abort_q) begin
+            status_q <= NST_ABORTED;
+            stop_q   <= 1'b1;
+            after_q  <= AFTER_END;
+            state_q  <= J_STOP;
+          end else if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            stop_q <= 1'b1;
+            after_q <= AFTER_RETRY;
+            state_q <= J_STOP;
+          end
+        end
+
+        // STOP AND DRAIN
+        // A drain or flush that times out leaves the units as they are, so
+        // the next job flushes them again before its first pass.
+        J_STOP: begin
+          if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            status_q <= NST_PERM_FAULT;
+            reason_q <= NRSN_TIMEOUT;
+            fail_pass_q <= pass_q;
+            unclean_q <= 1'b1;
+            stop_q <= 1'b0;
+            state_q <= J_RECORD_REQ;
+          end else if (settled && (ing_outstanding_i == '0) && write_quiet_i) begin
+            flush_q <= 1'b1;
+            state_q <= J_FLUSH;
+          end
+        end
+
+        J_FLUSH: begin
+          if (timeout_fire) begin
+            timeout_evt_q <= 1'b1;
+            status_q <= NST_PERM_FAULT;
+            reason_q <= NRSN_TIMEOUT;
+            fail_pass_q <= pass_q;
+            unclean_q <= 1'b1;
+            flush_q <= 1'b0;
+            stop_q <= 1'b0;
+            state_q <= J_RECORD_REQ;
+          end else if (settled && units_idle_i) begin
+            flush_q <= 1'b0;
+            stop_q  <= 1'b0;
+            unique case (after_q)
+              AFTER_END: state_q <= J_RECORD_REQ;
+              AFTER_NEXT: begin
+                if (abort_q) begin
+                  status_q <= NST_ABORTED;
+                  state_q  <= J_RECORD_REQ;
+                end else begin
+                  pass_q  <= next_pass;
+                  retry_q <= 1'b0;
+                  state_q <= J_ARM;
+                end
+              end
+              AFTER_RETRY: begin
+                if (stop_end) begin
+                  state_q <= J_RECORD_REQ;
+                end else if (abort_q) begin
+                  status_q <= NST_ABORTED;
+                  state_q  <= J_RECORD_REQ;
+                end else begin
+                  rebuild_q <= 1'b1;
+                  retry_q <= 1'b1;
+                  retries_q <= retries_q + 1'b1;
+                  retry_evt_q <= 1'b1;
+                  state_q <= J_REBUILD;
+                end
+              end
+              default: begin
+                unclean_q <= 1'b0;
+                if (abort_q) begin
+                  status_q <= NST_ABORTED;
+                  state_q  <= J_RECORD_REQ;
+                end else begin
+                  state_q <= J_ARM;
+                end
+              end
+            endcase
+          end
+        end
+
+        // COMPLETION RECORD
+        J_RECORD_REQ: begin
+          if (record_valid_o && record_ready_i) begin
+            record_sent_q <= 1'b1;
+            state_q <= J_RECORD_WAIT;
+          end
+        end
+
+        J_RECORD_WAIT: begin
+          if (record_done_i) begin
+            if (record_resp_i inside {RESP_SLVERR, RESP_DECERR}) begin
+              werr_q <= 1'b1;
+            end else begin
+              head_q <= (head_q + 1'b1) & active_mask_q;
+              done_ok_q <= (status_q == NST_OK);
+              done_error_q <= (status_q != NST_OK);
+            end
+            pfault_q <= (status_q == NST_PERM_FAULT);
+            state_q  <= J_IDLE;
+          end
+        end
+
+        default: state_q <= J_IDLE;
+      endcase
+    end
+  end
+
+  // RECORD BUILD
+  logic [RECORD_BITS-1:0] record;
+
+  always_comb begin
+    record = '0;
+    record[REC_STATUS+:4] = status_q;
+    record[REC_REASON+:4] = reason_q;
+    if (status_q inside {NST_BAD_INPUT, NST_BUFFER_ERROR, NST_WRITE_ERROR, NST_PERM_FAULT}) begin
+      record[REC_PASS+:3] = fail_pass_q;
+    end
+    if (status_q inside {NST_BAD_INPUT, NST_BUFFER_ERROR})
+      record[REC_INDEX+:gv_ntt_pkg::INDEX_BITS] = index_q;
+    if (status_q != NST_DESC_ERROR) record[REC_TAG+:64] = tag;
+    record[REC_RETRIES+:RECORD_COUNT_BITS] = retries_q;
+    record[REC_PASSES+:RECORD_COUNT_BITS]  = passes_q;
+  end
+
+  assign record_valid_o = (state_q == J_RECORD_REQ) && record_channel_i;
+  assign record_addr_o = record_addr_q;
+  assign record_data_o = record;
+
+  // OUTPUTS
+  assign desc_req_valid_o = (state_q == J_DESC_REQ);
+  assign desc_req_o.id = NTT_ID_DESC;
+  assign desc_req_o.addr = desc_addr_q;
+  assign desc_req_o.len = AXI_LEN_BITS'(NTT_DESC_BEATS - 1);
+
+  assign ing_block_o = (state_q != J_RUN);
+
+  assign pass_start_o = start_q;
+  assign pass_cfg_o = pass_cfg_q;
+  assign flush_o = flush_q;
+  assign stop_o = stop_q;
+  assign pass_active_o = (state_q inside {J_ARM, J_RUN, J_STOP, J_FLUSH});
+  assign store_channel_o = pass_active_o;
+
+  assign prepare_o = prepare_q;
+  assign log_n_o = log_n;
+  assign inverse_o = inverse;
+  assign coset_o = coset;
+  assign rebuild_o = rebuild_q;
+  assign setup_abort_o = setup_abort_q;
+
+  assign ring_head_o = head_q;
+  assign busy_o = (state_q != J_IDLE);
+  assign done_ok_o = done_ok_q;
+  assign done_error_o = done_error_q;
+  assign werr_o = werr_q;
+  assign pfault_o = pfault_q;
+  assign retry_o = retry_evt_q;
+  assign timeout_o = timeout_evt_q;
+  assign pass_o = pass_evt_q;
+
+  // UNUSED FIELDS
+  logic unused_bits;
+  assign unused_bits = ^{desc_beat_i.id, check_busy};
+
+  // ASSERTIONS
+  `GV_ASSERT_HANDSHAKE(desc_req, desc_req_valid_o, desc_req_ready_i, desc_req_o)
+  `GV_ASSERT_HANDSHAKE(record_req, record_valid_o, record_ready_i, record_addr_o)
+  `GV_ASSERT(desc_beat_expected, desc_beat_valid_i |-> (state_q == J_DESC_BEATS))
+  `GV_ASSERT(record_done_expected, record_done_i |-> (state_q == J_RECORD_WAIT))
+  `GV_ASSERT(one_record_per_job, (record_valid_o && record_ready_i) |-> !record_sent_q)
+  `GV_ASSERT(start_when_idle, pass_start_o |-> (units_idle_i && setup_ready_i && !flush_o))
+  `GV_ASSERT(start_reads_other_buffer, pass_start_o |-> (pass_cfg_o.src != pass_cfg_o.dst))
+  `GV_ASSERT(pass_cfg_stable, (state_q inside {J_RUN, J_STOP, J_FLUSH}) |-> $stable(pass_cfg_o))
+  `GV_ASSERT(flush_after_drain, $rose(flush_o) && stop_o |-> (ing_outstanding_i == '0))
+  `GV_ASSERT(no_read_outside_run, (state_q != J_RUN) |-> ing_block_o)
+  `GV_ASSERT(pass_in_plan,
+             (state_q == J_RUN) |-> (six_step ? (pass_q != PASS_ONE) : (pass_q == PASS_ONE)))
+  `GV_ASSERT(retry_once, retry_o |-> $past(!retry_q))
+  `GV_ASSERT(timeout_in_pass, timeout_o |-> $past(timed))
+  `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
+  `GV_ASSERT(prepare_after_check, prepare_o |-> $past(check_done && (check_reason == NRSN_NONE)))
+  `GV_ASSERT(setup_requests_apart, !(prepare_o && rebuild_o))
+  `GV_ASSERT(head_in_ring, busy_o |-> ((head_q & ~active_mask_q) == '0))
+  `GV_ASSERT(record_on_record_channel, (state_q == J_RECORD_WAIT) |-> record_channel_i)
+  `GV_ASSERT_KNOWN(state_known, state_q)
+
+endmodule
