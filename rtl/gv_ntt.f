@@ -20,6 +20,7 @@ ntt/gv_ntt_regs.sv
 ntt/gv_ntt_desc.sv
 ntt/gv_ntt_job.sv
 ntt/gv_ntt_host.sv
+ntt/gv_ntt_xpose.sv
 ntt/gv_ntt_scale_copy.sv
 ntt/gv_ntt_scale.sv
 ntt/gv_ntt_core_stage.sv
