@@ -134,18 +134,18 @@ class Case:
             return "DESC_RSVD"
         if n == 0 or n > self.log_max or batch == 0 or batch << n > 1 << self.log_max:
             return "DESC_SIZE"
-        six_step = n > self.sub
-        if d["src"] % ALIGN or d["dst"] % ALIGN or (six_step and d["scratch"] % ALIGN):
+        arrays = [d["src"], d["dst"], d["scratch"]]
+        if any(base % ALIGN for base in arrays):
             return "DESC_ALIGN"
         length = batch << n << 5
-        arrays = [d["src"], d["dst"]] + ([d["scratch"]] if six_step else [])
         if any(base + length > SPACE_END for base in arrays):
             return "DESC_SPACE"
 
+        # scratch is checked for every job, but dst may share it when only one pass runs
         def overlap(a, b):
             return a < b + length and b < a + length
-        if overlap(d["src"], d["dst"]) or (six_step and (overlap(d["src"], d["scratch"]) or
-                                                         overlap(d["dst"], d["scratch"]))):
+        if overlap(d["src"], d["dst"]) or overlap(d["src"], d["scratch"]) or (
+                n > self.sub and overlap(d["dst"], d["scratch"])):
             return "DESC_OVERLAP"
         if coset and (d["shift"] >= self.p or d["shift_inv"] >= self.p or
                       d["shift"] * d["shift_inv"] % self.p != 1):
