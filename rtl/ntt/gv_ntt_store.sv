@@ -338,7 +338,7 @@ module gv_ntt_store
         all_in_q <= 1'b0;
         written_q <= 1'b0;
       end else begin
-        if (b_valid_q && (b_resp_q != gv_pkg::RESP_OKAY)) werr_q <= 1'b1;
+        if (b_valid_q && (b_resp_q inside {gv_pkg::RESP_SLVERR, gv_pkg::RESP_DECERR})) werr_q <= 1'b1;
         all_in_q <= active_q && (received_q == total_q);
         if (all_in_q && (used_q == '0) && (open_q == '0) && !b_valid_q) written_q <= 1'b1;
       end
