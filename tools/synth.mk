@@ -8,6 +8,9 @@ SYNTH_EFFORT ?= medium
 SYNTH_SDC := syn/constraints.sdc
 SYNTH_DEFINES := -define GV_ASAP7_MACROS
 
+NTT_SYNTH_UNITS := gv_ntt_host gv_ntt_fetch gv_ntt_xpose gv_ntt_scale gv_ntt_core gv_ntt_check gv_ntt_store gv_ntt_setup
+NTT_SYNTH_INSTANCES := u_host u_fetch u_xpose u_scale u_core u_check u_store u_setup
+
 SYNTH_UNITS := gv_host gv_ingest gv_recode gv_sched gv_fmul gv_finv gv_padd gv_reduce
 SYNTH_INSTANCES := u_host u_ingest u_recode u_sched u_fmul u_finv u_padd u_reduce
 SYNTH_KEEP := $(addprefix -keep ,$(SYNTH_UNITS))
@@ -38,6 +41,7 @@ define SYNTH_RUN
 endef
 
 .PHONY: synth synth-f96 synth-units $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: synth-ntt synth-ntt-units $(addprefix synth-,$(NTT_SYNTH_UNITS))
 
 synth:
 	$(call SYNTH_RUN,gv_msm,gv_msm,,$(SYNTH_KEEP),$(SYNTH_INSTANCES))
@@ -51,3 +55,14 @@ synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call SYNTH_RUN,unit/$*,$*,,$(SYNTH_PARAMS_$*),)
+
+# The NTT engine at its default build, whole and unit by unit.
+synth-ntt: RTL_F = $(NTT_F)
+synth-ntt:
+	$(call SYNTH_RUN,gv_ntt,gv_ntt,,$(addprefix -keep ,$(NTT_SYNTH_UNITS)),$(NTT_SYNTH_INSTANCES))
+
+synth-ntt-units: $(addprefix synth-,$(NTT_SYNTH_UNITS))
+
+$(addprefix synth-,$(NTT_SYNTH_UNITS)): RTL_F = $(NTT_F)
+$(addprefix synth-,$(NTT_SYNTH_UNITS)): synth-%:
+	$(call SYNTH_RUN,ntt_unit/$*,$*,,,)
