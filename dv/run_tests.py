@@ -55,6 +55,8 @@ def sim_command(case, path, work, simulator):
             cmd += ["--plusarg", plusarg]
         if case.get("rand_init"):
             cmd += ["--rand-init", case["rand_init"]]
+        if case.get("generator"):
+            cmd += ["--plusarg", f"+data={work / 'data'}"]
         return cmd
     if case.get("kind") == "ntt":
         build = case["build"]
@@ -90,9 +92,10 @@ def run_case(path, case, out, simulator, timeout):
     log = work / "run.log"
     start = time.time()
     with log.open("w") as handle:
-        if case.get("kind") != "unit":
+        if case.get("kind") != "unit" or case.get("generator"):
             generator = "gen_ntt_case.py" if case.get("kind") == "ntt" else "gen_case.py"
-            gen = subprocess.run([sys.executable, str(ROOT / "dv" / "model" / generator), str(path),
+            generator = ROOT / case.get("generator", f"dv/model/{generator}")
+            gen = subprocess.run([sys.executable, str(generator), str(path),
                                   str(work / "data")], stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
             if gen.returncode != 0:
                 return case["name"], False, "case generation failed", time.time() - start
