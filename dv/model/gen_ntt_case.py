@@ -30,6 +30,8 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
                                         cycle, 1 within TARGET cycles
   inflight MIN                          least peak of 512-byte reads in flight
   count NAME MIN MAX                    register value at the end, MAX -1 for none
+  jobcount SEQ NAME MIN MAX             change of a register from the previous completion to the
+                                        completion of job SEQ, MAX -1 for none
   act KIND SEQ EVENT PASS DELAY ADDR VALUE TARGET NTH
                                         KIND 0 abort, 1 reset, 2 write VALUE at ADDR as another
                                         master, 3 upset of TARGET with the bit mask VALUE at its
@@ -234,6 +236,8 @@ class Case:
             self.emit("unchecked", seq)
         if "setup" in job:
             self.emit("setup", seq, job["setup"])
+        for counter, (low, high) in job.get("counts", {}).items():
+            self.emit("jobcount", seq, counter, low, high)
         if "rate" in job:
             rate = job["rate"]
             passes = 5 if six_step else 1

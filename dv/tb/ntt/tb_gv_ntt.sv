@@ -514,9 +514,40 @@ module tb_gv_ntt;
     end
   endfunction
 
+  // COUNTERS OF ONE JOB
+  // A job's change of a counter is taken from the previous job's completion to its own.
+  string job_count_name[$];
+  int job_count_seq[$];
+  longint job_count_min[$], job_count_max[$];
+  int unsigned count_seen[string];
+
+  task automatic job_counters(input int seq);
+    foreach (job_count_seq[i]) begin
+      int unsigned value, delta;
+      if (job_count_seq[i] != seq) continue;
+      reg_read(job_count_name[i], value);
+      delta = value - (count_seen.exists(job_count_name[i]) ? count_seen[job_count_name[i]] : 0);
+      count_seen[job_count_name[i]] = value;
+      $display("COUNT job=%0d %s=%0d", seq, job_count_name[i], delta);
+      if (delta < job_count_min[i] || (job_count_max[i] >= 0 && delta > job_count_max[i]))
+        mismatch($sformatf("job %0d (%s): %s changed by %0d, expected %0d to %0d", seq,
+                           job_name[seq], job_count_name[i], delta, job_count_min[i],
+                           job_count_max[i]));
+    end
+  endtask
+
+  task automatic counters_seen();
+    foreach (job_count_name[i]) begin
+      int unsigned value;
+      reg_read(job_count_name[i], value);
+      count_seen[job_count_name[i]] = value;
+    end
+  endtask
+
   // RATE AND SETUP LINES
   task automatic report_job(input int seq);
     int unsigned value;
+    job_counters(seq);
     if (job_setup.exists(seq)) begin
       reg_read("PERF_SETUP", value);
       $display("SETUP after=%s cycles=%0d", job_setup[seq], value);
@@ -706,6 +737,7 @@ module tb_gv_ntt;
     end while ((value & header("STATUS_TABLES_READY")) == 0);
     reg_read("PERF_SETUP", value);
     $display("SETUP after=reset cycles=%0d", value);
+    counters_seen();
   endtask
 
   // CASE FILE
@@ -822,6 +854,13 @@ module tb_gv_ntt;
           rate_elements[seq] = count;
         end
         "inflight": code = $fscanf(fd, "%d", inflight_min);
+        "jobcount": begin
+          code = $fscanf(fd, "%d %s %d %d", seq, text, n0, n1);
+          job_count_seq.push_back(seq);
+          job_count_name.push_back(text);
+          job_count_min.push_back(n0);
+          job_count_max.push_back(n1);
+        end
         "count": begin
           code = $fscanf(fd, "%s %d %d", text, n0, n1);
           count_name.push_back(text);

@@ -58,6 +58,19 @@
     repeat (2) @(negedge clk); \
     PATH.u_ram.mem[slot] = PATH.u_ram.mem[slot] ^ actions[i].value; \
     upset_done(i, $sformatf("%s word %0d mask %h", `"NAME`", slot, actions[i].value)); \
+    fork \
+      watch_``NAME(slot); \
+    join_none \
+  endtask \
+  task automatic watch_``NAME(input int slot); \
+    for (int k = 0; k < 100_000 && rst_n; k++) begin \
+      @(negedge clk); \
+      if (PATH.rvalid_o && (PATH.corrected_o || PATH.uncorrectable_o)) begin \
+        $display("NOTE cycle %0d: %s RAM reports a %s read", cycle, `"NAME`", \
+                 PATH.corrected_o ? "corrected" : "lost"); \
+        break; \
+      end \
+    end \
   endtask
 
   // A table word is flipped at once, at the word that the act line names.
