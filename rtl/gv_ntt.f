@@ -20,6 +20,10 @@ ntt/gv_ntt_regs.sv
 ntt/gv_ntt_desc.sv
 ntt/gv_ntt_job.sv
 ntt/gv_ntt_host.sv
+ntt/gv_ntt_fetch_req.sv
+ntt/gv_ntt_fetch_range.sv
+ntt/gv_ntt_fetch_land.sv
+ntt/gv_ntt_fetch.sv
 ntt/gv_ntt_xpose.sv
 ntt/gv_ntt_scale_copy.sv
 ntt/gv_ntt_scale.sv
