@@ -368,6 +368,8 @@ class Case:
         phases = spec.get("phases", [{"jobs": spec.get("jobs", [])}])
         for phase in phases:
             if phase.get("reset"):
+                for action in phase.get("reset_actions", []):
+                    self.action(-1, dict(action, event="reset"), 0, 0, 0)
                 self.emit("reset")
                 self.head = 0
                 continue
