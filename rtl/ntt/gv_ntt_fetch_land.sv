@@ -397,6 +397,7 @@ module gv_ntt_fetch_land
   `GV_ASSERT(land_pop_head, pop_i |-> head_valid_o)
   `GV_ASSERT(land_take_after_halt, halted_q |-> !take)
   `GV_ASSERT_KNOWN(land_beat_valid_known, beat_valid_i)
+  `GV_ASSERT(land_beat_data_known, (beat_valid_i && !bus_error) |-> !$isunknown(beat_i.data))
   `GV_ASSERT_KNOWN(land_take_known, take)
 
 `ifdef GV_ASSERT_ON

@@ -76,7 +76,6 @@ module gv_ntt_fetch_range #(
 
   // ASSERTIONS
   `GV_ASSERT_KNOWN(range_valid_known, in_valid_i)
-  `GV_ASSERT(range_data_known, in_valid_i |-> !$isunknown(in_data_i))
   `GV_ASSERT(range_modulus_set, MODULUS != '0)
 
 endmodule
