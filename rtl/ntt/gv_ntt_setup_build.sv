@@ -1,0 +1,782 @@
+// Table builder: powers by doubling through the scaling products, with earlier entries read back.
+module gv_ntt_setup_build
+  import gv_ntt_pkg::*;
+  import gv_ntt_field_pkg::*;
+  import gv_ntt_setup_pkg::*;
+#(
+    parameter int FIELD_BITS  = 255,
+    parameter int SUB_LOG_MAX = 12
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // COMMAND
+    input  logic                        cmd_valid_i,
+    input  setup_cmd_t                  cmd_i,
+    input  logic                        cancel_i,
+    input  logic       [  LOG_BITS-1:0] log_n_i,
+    input  logic       [FIELD_BITS-1:0] shift_i,
+    input  logic       [FIELD_BITS-1:0] hinv_i,           // shift_inv, or one without coset
+    output logic                        busy_o,
+    output logic                        done_o,
+    output logic                        check_ok_o,       // with done_o of a check
+    output logic                        miss_o,
+    output logic                        fault_o,
+    output logic                        ecc_corrected_o,
+    output logic                        ecc_lost_o,
+
+    // SCALE BUILD PORT
+    output logic                  build_valid_o,
+    output logic [FIELD_BITS-1:0] build_a_o,
+    output logic [FIELD_BITS-1:0] build_b_o,
+    output logic [           7:0] build_tag_o,
+    input  logic                  build_valid_i,
+    input  logic [FIELD_BITS-1:0] build_result_a_i,
+    input  logic [FIELD_BITS-1:0] build_result_b_i,
+    input  logic [           7:0] build_tag_i,
+
+    // TABLE BUS
+    output logic                        tbl_we_o,
+    output table_ref_t                  tbl_wref_o,
+    output logic       [FIELD_BITS-1:0] tbl_wdata_o,
+    output logic                        tbl_re_o,
+    output table_ref_t                  tbl_rref_o,
+    input  logic                        tbl_rvalid_i,
+    input  logic       [FIELD_BITS-1:0] tbl_rdata_i,
+    input  logic                        tbl_rcorrected_i,
+    input  logic                        tbl_rlost_i,
+
+    // CORE DRIVE
+    output logic                       core_own_o,
+    output logic                       core_start_o,
+    output pass_cfg_t                  core_cfg_o,
+    output logic                       core_in_valid_o,
+    output logic                       core_in_empty_o,
+    output logic      [FIELD_BITS-1:0] core_in_data_o,
+    input  logic                       core_out_valid_i,
+    input  logic                       core_out_empty_i,
+    input  logic      [FIELD_BITS-1:0] core_out_data_i,
+    output logic                       core_flush_o,
+    input  logic                       core_idle_i
+);
+
+  `include "gv_assert.svh"
+
+  localparam int LOG_MAX = log_max(SUB_LOG_MAX);
+  localparam int TOP_STAGE = SUB_LOG_MAX - 1;
+  localparam int IDX_BITS = (SUB_LOG_MAX + 1 > 10) ? SUB_LOG_MAX + 1 : 10;
+  localparam int BLOCK_BITS = 5;
+  localparam int OUT_BITS = SUB_LOG_MAX + 1;
+
+  localparam logic [FIELD_BITS-1:0] MONT_ONE = FIELD_BITS'(field_mont_one(FIELD_BITS));
+  localparam logic [FIELD_BITS-1:0] MONT_R2 = FIELD_BITS'(field_mont_r2(FIELD_BITS));
+  localparam logic [FIELD_BITS-1:0] SIGMA_MONT = FIELD_BITS'(field_sigma_mont(FIELD_BITS));
+  localparam logic [FIELD_BITS-1:0] SIGMA_INV_MONT = FIELD_BITS'(field_sigma_inv_mont(FIELD_BITS));
+
+  typedef logic [LOG_MAX:0][FIELD_BITS-1:0] const_table_t;
+
+  function automatic const_table_t root_table();
+    const_table_t table_value;
+    for (int k = 0; k <= LOG_MAX; k++) begin
+      table_value[k] = FIELD_BITS'(field_root_mont(FIELD_BITS, k));
+    end
+    return table_value;
+  endfunction
+
+  function automatic const_table_t inv_pow2_table();
+    const_table_t table_value;
+    for (int k = 0; k <= LOG_MAX; k++) begin
+      table_value[k] = FIELD_BITS'(field_inv_pow2_mont(FIELD_BITS, k));
+    end
+    return table_value;
+  endfunction
+
+  localparam const_table_t ROOT_MONT = root_table();
+  localparam const_table_t INV_POW2_MONT = inv_pow2_table();
+
+  typedef enum logic [3:0] {
+    B_IDLE,
+    B_START,
+    B_SCALAR,
+    B_OWN,
+    B_TABLE,
+    B_BLOCK,
+    B_READ,
+    B_TAIL,
+    B_COPY,
+    B_COPY_END,
+    B_FLUSH,
+    B_DONE,
+    B_FAIL,
+    B_CANCEL
+  } build_state_e;
+
+  build_state_e state_q;
+  setup_cmd_t cmd_q;
+  logic quiet_q;  // results of a failed or cancelled attempt are dropped
+
+  // COMMAND SHAPE
+  logic is_factor, is_weight, is_twiddle, is_check, chained, checked;
+  logic [BLOCK_BITS-1:0] table_blocks;
+  logic [1:0] last_table;
+  logic [OUT_BITS-1:0] weight_size;
+
+  assign is_check = (cmd_q.kind == CMD_CHECK);
+  assign is_twiddle = (cmd_q.kind == CMD_TWIDDLE);
+  assign is_factor = (cmd_q.kind == CMD_FACTOR);
+  assign is_weight = (cmd_q.kind == CMD_WEIGHT);
+  assign chained = is_weight || (is_factor && (cmd_q.group != GROUP_W));
+  assign checked = is_check || is_factor;
+  assign last_table = (is_factor && cmd_q.all_digits) ? 2'd2 : 2'd0;
+  assign weight_size = OUT_BITS'(1) << cmd_q.log_m;
+
+  always_comb begin
+    unique case (cmd_q.kind)
+      CMD_TWIDDLE: table_blocks = BLOCK_BITS'(TOP_STAGE);
+      CMD_FACTOR:  table_blocks = BLOCK_BITS'(DIGIT_BITS);
+      default:     table_blocks = BLOCK_BITS'(cmd_q.log_m);
+    endcase
+  end
+
+  // ISSUE SIDE STATE
+  logic [1:0] table_q;
+  logic [BLOCK_BITS-1:0] iss_block_q, iss_m_q;
+  logic [IDX_BITS-1:0] iss_j_q;
+  logic [IDX_BITS-1:0] rd_index, block_mask;
+  logic [BLOCK_BITS-1:0] copy_d_q;
+  logic [TABLE_ADDR_BITS-1:0] copy_i_q, copy_addr_q, copy_stride_q;
+  logic [2:0] fail_seen_q;
+  logic [1:0] fail_unit;
+  logic [LOG_BITS:0] scalar_count_q;
+  logic [LOG_BITS:0] scalar_done_q;
+  logic scalar_wait_q;
+  logic check_ok_q;
+  logic [FIELD_BITS-1:0] c_q, restart_base_q;
+
+  assign rd_index   = is_factor ? IDX_BITS'({table_q, iss_j_q[DIGIT_BITS-1:0]}) : iss_j_q;
+  assign block_mask = (IDX_BITS'(1) << iss_m_q) - 1'b1;
+  assign fail_unit  = is_factor ? table_q : 2'd0;
+
+  // POWERS OF THE BASE
+  // Block b of a table multiplies by G_b = base^(2^b). Two slots alternate by
+  // block parity, each tagged with the block it holds.
+  logic [1:0][FIELD_BITS-1:0] g_q;
+  logic [1:0][BLOCK_BITS-1:0] g_block_q;
+  logic [1:0] g_valid_q;
+  logic [BLOCK_BITS-1:0] square_block_q;
+  logic [FIELD_BITS-1:0] g_issue, g_const;
+  logic [BLOCK_BITS-1:0] root_index;
+  logic g_ready, has_next_block;
+
+  always_comb begin
+    if (is_twiddle) begin
+      root_index = BLOCK_BITS'(SUB_LOG_MAX) - iss_block_q;
+    end else if (iss_block_q >= BLOCK_BITS'(LOG_MAX)) begin
+      root_index = '0;
+    end else begin
+      root_index = BLOCK_BITS'(LOG_MAX) - iss_block_q;
+    end
+  end
+
+  assign g_const = ROOT_MONT[root_index];
+  assign g_issue = g_q[iss_block_q[0]];
+  assign g_ready = g_valid_q[iss_block_q[0]] && (g_block_q[iss_block_q[0]] == iss_block_q);
+  assign has_next_block = (iss_m_q + 1'b1 != table_blocks) || (table_q != last_table);
+
+  // OUTSTANDING WORK
+  logic [6:0] reads_q;
+  logic ret_valid_q, ret_corrected_q, ret_lost_q;
+  logic [FIELD_BITS-1:0] ret_data_q;
+  logic dir_valid_q, dir_take;
+  logic [FIELD_BITS-1:0] dir_a_q, dir_b_q;
+  prod_kind_e dir_kind_q;
+  logic prod_idle, drained, reads_pending;
+  logic tbl_re_q, tbl_we_q;
+
+  assign reads_pending = tbl_re_q || (reads_q != '0) || ret_valid_q;
+  assign drained = !reads_pending && !dir_valid_q && prod_idle;
+
+  // READ-BACK RESPONSES
+  logic resp_mine;
+
+  assign resp_mine = tbl_rvalid_i && (reads_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_q <= 1'b0;
+      ret_corrected_q <= 1'b0;
+      ret_lost_q <= 1'b0;
+    end else begin
+      ret_valid_q <= resp_mine;
+      ret_corrected_q <= resp_mine && tbl_rcorrected_i;
+      ret_lost_q <= resp_mine && tbl_rlost_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ret_data_q <= tbl_rdata_i;
+  end
+
+  // Replay of the read order, so that every response finds its block and
+  // its copy destination without a tag.
+  logic [BLOCK_BITS-1:0] ret_block_q, ret_m_q;
+  logic [IDX_BITS-1:0] ret_j_q;
+  logic [BLOCK_BITS-1:0] ret_d_q;
+  logic [TABLE_ADDR_BITS-1:0] ret_i_q;
+  logic ret_copy_q;
+  logic ret_product, ret_copy_write, ret_block_end;
+
+  assign ret_product = ret_valid_q && !ret_copy_q && !ret_lost_q && !quiet_q;
+  assign ret_copy_write = ret_valid_q && ret_copy_q && !ret_lost_q && !quiet_q;
+  assign ret_block_end = (ret_j_q == (IDX_BITS'(1) << ret_m_q) - 1'b1);
+
+  // PRODUCTS
+  logic res_valid, res_equal, res_one;
+  prod_kind_e res_kind;
+  logic [FIELD_BITS-1:0] res_data;
+
+  gv_ntt_setup_prod #(
+      .FIELD_BITS(FIELD_BITS)
+  ) u_prod (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_valid_i   (ret_product),
+      .entry_a_i       (ret_data_q),
+      .entry_b_i       (g_q[ret_block_q[0]]),
+      .direct_valid_i  (dir_valid_q),
+      .direct_a_i      (dir_a_q),
+      .direct_b_i      (dir_b_q),
+      .direct_kind_i   (dir_kind_q),
+      .direct_take_o   (dir_take),
+      .quiet_i         (quiet_q),
+      .idle_o          (prod_idle),
+      .build_valid_o   (build_valid_o),
+      .build_a_o       (build_a_o),
+      .build_b_o       (build_b_o),
+      .build_tag_o     (build_tag_o),
+      .build_valid_i   (build_valid_i),
+      .build_result_a_i(build_result_a_i),
+      .build_result_b_i(build_result_b_i),
+      .build_tag_i     (build_tag_i),
+      .res_valid_o     (res_valid),
+      .res_kind_o      (res_kind),
+      .res_data_o      (res_data),
+      .res_equal_o     (res_equal),
+      .res_one_o       (res_one)
+  );
+
+  logic res_live, res_mismatch, res_entry, res_square, res_scalar;
+
+  assign res_live = res_valid && !quiet_q;
+  assign res_mismatch = res_live && checked && !res_equal;
+  assign res_entry = res_live && !res_mismatch && (res_kind == PROD_ENTRY);
+  assign res_square = res_live && !res_mismatch && (res_kind == PROD_SQUARE);
+  assign res_scalar = res_live && !res_mismatch && (res_kind == PROD_SCALAR);
+
+  // FAILURES
+  logic fail_now, active;
+
+  assign active   = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});
+  assign fail_now = active && (res_mismatch || (ret_valid_q && ret_lost_q));
+
+  // CORE STREAM
+  logic elems_done;
+  logic stream_take, stream_start, stream_pad, stream_release;
+  logic stream_owned, stream_startable, outputs_done, out_write;
+  logic [TABLE_ADDR_BITS-1:0] out_addr;
+  logic [FIELD_BITS-1:0] out_data;
+
+  assign stream_pad = is_weight && (state_q == B_TAIL);
+  assign stream_release = state_q inside {B_FLUSH, B_FAIL, B_CANCEL};
+  assign stream_start = (state_q == B_OWN) && stream_startable;
+
+  gv_ntt_setup_stream #(
+      .FIELD_BITS (FIELD_BITS),
+      .SUB_LOG_MAX(SUB_LOG_MAX)
+  ) u_stream (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .take_i          (stream_take),
+      .start_i         (stream_start),
+      .log_m_i         (cmd_q.log_m),
+      .inverse_i       (cmd_q.inverse),
+      .push_i          (res_entry && is_weight),
+      .push_data_i     (res_data),
+      .pad_i           (stream_pad && elems_done),
+      .release_i       (stream_release),
+      .quiet_i         (quiet_q),
+      .owned_o         (stream_owned),
+      .startable_o     (stream_startable),
+      .outputs_done_o  (outputs_done),
+      .out_write_o     (out_write),
+      .out_addr_o      (out_addr),
+      .out_data_o      (out_data),
+      .core_own_o      (core_own_o),
+      .core_start_o    (core_start_o),
+      .core_cfg_o      (core_cfg_o),
+      .core_in_valid_o (core_in_valid_o),
+      .core_in_empty_o (core_in_empty_o),
+      .core_in_data_o  (core_in_data_o),
+      .core_out_valid_i(core_out_valid_i),
+      .core_out_empty_i(core_out_empty_i),
+      .core_out_data_i (core_out_data_i),
+      .core_flush_o    (core_flush_o),
+      .core_idle_i     (core_idle_i)
+  );
+
+  // WRITE SIDE
+  logic [IDX_BITS-1:0] wr_index_q;
+  logic [SETTLE_CYCLES-1:0][IDX_BITS-1:0] settle_q;
+  table_ref_t entry_ref, read_ref, tbl_wref_q, tbl_rref_q;
+  logic [FIELD_BITS-1:0] tbl_wdata_q;
+
+  assign elems_done = (wr_index_q == IDX_BITS'(weight_size));
+
+  always_comb begin
+    entry_ref = '0;
+    unique case (cmd_q.kind)
+      CMD_TWIDDLE: begin
+        entry_ref.table_id = TBL_TWIDDLE;
+        entry_ref.bank = TABLE_BANK_BITS'(TOP_STAGE);
+        entry_ref.addr = TABLE_ADDR_BITS'(wr_index_q);
+      end
+      CMD_FACTOR: begin
+        entry_ref.table_id = TBL_FACTOR;
+        entry_ref.bank = TABLE_BANK_BITS'(cmd_q.group) * TABLE_BANK_BITS'(DIGITS) +
+            TABLE_BANK_BITS'(wr_index_q[DIGIT_BITS+:2]);
+        entry_ref.addr = TABLE_ADDR_BITS'(wr_index_q[DIGIT_BITS-1:0]);
+      end
+      default: begin
+        entry_ref.table_id = TBL_WEIGHT;
+        entry_ref.bank = TABLE_BANK_BITS'(cmd_q.region);
+        entry_ref.addr = TABLE_ADDR_BITS'(wr_index_q);
+      end
+    endcase
+  end
+
+  always_comb begin
+    read_ref = entry_ref;
+    read_ref.addr = TABLE_ADDR_BITS'(iss_j_q);
+    if (is_factor) begin
+      read_ref.bank = TABLE_BANK_BITS'(cmd_q.group) * TABLE_BANK_BITS'(DIGITS) +
+          TABLE_BANK_BITS'(table_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_we_q <= 1'b0;
+    end else begin
+      tbl_we_q <= res_entry || ret_copy_write || out_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_entry) begin
+      tbl_wref_q  <= entry_ref;
+      tbl_wdata_q <= res_data;
+    end else if (ret_copy_write) begin
+      tbl_wref_q  <= '{table_id: TBL_TWIDDLE, bank: TABLE_BANK_BITS'(ret_d_q), addr: ret_i_q};
+      tbl_wdata_q <= ret_data_q;
+    end else begin
+      tbl_wref_q  <= '{table_id: TBL_WEIGHT, bank: TABLE_BANK_BITS'(cmd_q.region), addr: out_addr};
+      tbl_wdata_q <= out_data;
+    end
+  end
+
+  assign tbl_we_o = tbl_we_q;
+  assign tbl_wref_o = tbl_wref_q;
+  assign tbl_wdata_o = tbl_wdata_q;
+  assign tbl_re_o = tbl_re_q;
+  assign tbl_rref_o = tbl_rref_q;
+
+  // CONTROL
+  logic done_q, miss_q, fault_q, ecc_corrected_q, ecc_lost_q;
+  logic [FIELD_BITS-1:0] scalar_a, scalar_b;
+  logic scalar_last;
+
+  // Operands of the short chains: the check h * R2 then times shift_inv,
+  // the base conversion x * R2, and sigma^(M-1) by squarings of sigma and a
+  // last product by sigma^-1.
+  always_comb begin
+    scalar_a = c_q;
+    scalar_b = c_q;
+    unique case (cmd_q.kind)
+      CMD_CHECK: begin
+        scalar_a = (scalar_done_q == '0) ? shift_i : c_q;
+        scalar_b = (scalar_done_q == '0) ? MONT_R2 : hinv_i;
+      end
+      CMD_FACTOR: begin
+        scalar_a = (cmd_q.group == GROUP_H) ? shift_i : hinv_i;
+        scalar_b = MONT_R2;
+      end
+      default: begin
+        if (scalar_done_q == '0) begin
+          scalar_a = SIGMA_MONT;
+          scalar_b = SIGMA_MONT;
+        end else if (scalar_done_q == scalar_count_q - 1'b1) begin
+          scalar_b = SIGMA_INV_MONT;
+        end
+      end
+    endcase
+  end
+
+  assign scalar_last = (scalar_done_q + 1'b1 == scalar_count_q);
+  assign stream_take = res_scalar && scalar_last && is_weight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= B_IDLE;
+      cmd_q <= '0;
+      quiet_q <= 1'b0;
+      table_q <= '0;
+      iss_block_q <= '0;
+      iss_m_q <= '0;
+      iss_j_q <= '0;
+      copy_d_q <= '0;
+      copy_i_q <= '0;
+      copy_addr_q <= '0;
+      copy_stride_q <= '0;
+      fail_seen_q <= '0;
+      scalar_count_q <= '0;
+      scalar_done_q <= '0;
+      scalar_wait_q <= 1'b0;
+      check_ok_q <= 1'b0;
+      c_q <= '0;
+      restart_base_q <= '0;
+      g_q <= '0;
+      g_valid_q <= '0;
+      g_block_q <= '0;
+      square_block_q <= '0;
+      dir_valid_q <= 1'b0;
+      dir_a_q <= '0;
+      dir_b_q <= '0;
+      dir_kind_q <= PROD_ENTRY;
+      tbl_re_q <= 1'b0;
+      tbl_rref_q <= '0;
+      reads_q <= '0;
+      ret_block_q <= '0;
+      ret_m_q <= '0;
+      ret_j_q <= '0;
+      ret_d_q <= '0;
+      ret_i_q <= '0;
+      ret_copy_q <= 1'b0;
+      wr_index_q <= '0;
+      settle_q <= '0;
+      done_q <= 1'b0;
+      miss_q <= 1'b0;
+      fault_q <= 1'b0;
+      ecc_corrected_q <= 1'b0;
+      ecc_lost_q <= 1'b0;
+    end else begin
+      tbl_re_q <= 1'b0;
+      done_q <= 1'b0;
+      miss_q <= 1'b0;
+      fault_q <= 1'b0;
+      ecc_corrected_q <= ret_valid_q && ret_corrected_q;
+      ecc_lost_q <= ret_valid_q && ret_lost_q;
+
+      // outstanding reads
+      reads_q <= reads_q + 7'(tbl_re_q) - 7'(resp_mine);
+
+      // direct slot
+      if (dir_take) dir_valid_q <= 1'b0;
+
+      // response replay
+      if (ret_valid_q) begin
+        if (ret_copy_q) begin
+          if (ret_i_q == (TABLE_ADDR_BITS'(1) << ret_d_q) - 1'b1) begin
+            ret_i_q <= '0;
+            ret_d_q <= ret_d_q - 1'b1;
+          end else begin
+            ret_i_q <= ret_i_q + 1'b1;
+          end
+        end else begin
+          if (ret_block_end) begin
+            ret_j_q <= '0;
+            ret_block_q <= ret_block_q + 1'b1;
+            ret_m_q <= (ret_m_q + 1'b1 == table_blocks) ? '0 : ret_m_q + 1'b1;
+          end else begin
+            ret_j_q <= ret_j_q + 1'b1;
+          end
+        end
+      end
+
+      // written entries, and the delay before they may be read back
+      if (res_entry) wr_index_q <= wr_index_q + 1'b1;
+      settle_q <= {settle_q[SETTLE_CYCLES-2:0], wr_index_q};
+
+      // powers of the base
+      if (res_square) begin
+        g_q[square_block_q[0]] <= res_data;
+        g_block_q[square_block_q[0]] <= square_block_q;
+        g_valid_q[square_block_q[0]] <= 1'b1;
+      end
+
+      // short chains
+      if (res_scalar) begin
+        scalar_wait_q <= 1'b0;
+        scalar_done_q <= scalar_done_q + 1'b1;
+        check_ok_q <= res_one;
+        if (is_factor) begin
+          restart_base_q <= res_data;
+          g_q[0] <= res_data;
+          g_block_q[0] <= '0;
+          g_valid_q[0] <= 1'b1;
+        end else begin
+          c_q <= res_data;
+        end
+      end
+
+      unique case (state_q)
+        B_IDLE: begin
+          quiet_q <= 1'b0;
+          if (cmd_valid_i && !cancel_i) begin
+            cmd_q <= cmd_i;
+            fail_seen_q <= '0;
+            table_q <= '0;
+            state_q <= B_START;
+          end
+        end
+
+        // every attempt starts here, at table_q
+        B_START: begin
+          quiet_q <= 1'b0;
+          iss_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
+          ret_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
+          iss_m_q <= '0;
+          iss_j_q <= '0;
+          ret_m_q <= '0;
+          ret_j_q <= '0;
+          ret_copy_q <= 1'b0;
+          wr_index_q <= is_factor ? IDX_BITS'({table_q, 8'h00}) : '0;
+          settle_q <= {SETTLE_CYCLES{is_factor ? IDX_BITS'({table_q, 8'h00}) : IDX_BITS'(0)}};
+          scalar_done_q <= '0;
+          scalar_wait_q <= 1'b0;
+          g_valid_q <= '0;
+          c_q <= MONT_ONE;
+          if (is_factor && cmd_q.group == GROUP_HINV) c_q <= INV_POW2_MONT[log_n_i];
+          unique case (cmd_q.kind)
+            CMD_CHECK: begin
+              scalar_count_q <= (LOG_BITS + 1)'(2);
+              state_q <= B_SCALAR;
+            end
+            CMD_TWIDDLE: state_q <= B_TABLE;
+            CMD_FACTOR: begin
+              if (cmd_q.group == GROUP_W) begin
+                state_q <= B_TABLE;
+              end else if (table_q == '0) begin
+                scalar_count_q <= (LOG_BITS + 1)'(1);
+                state_q <= B_SCALAR;
+              end else begin
+                g_q[0] <= restart_base_q;
+                g_block_q[0] <= BLOCK_BITS'({table_q, 3'b000});
+                g_valid_q[0] <= 1'b1;
+                state_q <= B_TABLE;
+              end
+            end
+            default: begin
+              scalar_count_q <= (LOG_BITS + 1)'(cmd_q.log_m) + 1'b1;
+              state_q <= B_SCALAR;
+            end
+          endcase
+        end
+
+        B_SCALAR: begin
+          if (!scalar_wait_q && !res_scalar && !dir_valid_q &&
+              (scalar_done_q != scalar_count_q)) begin
+            dir_valid_q <= 1'b1;
+            dir_a_q <= scalar_a;
+            dir_b_q <= scalar_b;
+            dir_kind_q <= PROD_SCALAR;
+            scalar_wait_q <= 1'b1;
+          end
+          if (res_scalar && scalar_last) begin
+            unique case (cmd_q.kind)
+              CMD_CHECK: state_q <= B_DONE;
+              CMD_WEIGHT: begin
+                g_q[0] <= SIGMA_INV_MONT;
+                g_block_q[0] <= '0;
+                g_valid_q[0] <= 1'b1;
+                state_q <= B_OWN;
+              end
+              default:   state_q <= B_TABLE;
+            endcase
+          end
+        end
+
+        B_OWN: begin
+          if (stream_startable) state_q <= B_TABLE;
+        end
+
+        // first entry of a table, once the table before it is written
+        B_TABLE: begin
+          if (drained) begin
+            dir_valid_q <= 1'b1;
+            dir_a_q <= (table_q == '0) ? c_q : MONT_ONE;
+            dir_b_q <= MONT_ONE;
+            dir_kind_q <= PROD_ENTRY;
+            iss_m_q <= '0;
+            iss_j_q <= '0;
+            state_q <= B_BLOCK;
+          end
+        end
+
+        // one free read slot per block, for the square of the next base power
+        B_BLOCK: begin
+          if (!chained) begin
+            g_q[iss_block_q[0]] <= g_const;
+            g_block_q[iss_block_q[0]] <= iss_block_q;
+            g_valid_q[iss_block_q[0]] <= 1'b1;
+            state_q <= B_READ;
+          end else if (g_ready && !dir_valid_q) begin
+            if (iss_m_q == '0) restart_base_q <= g_issue;
+            if (has_next_block) begin
+              dir_valid_q <= 1'b1;
+              dir_a_q <= g_issue;
+              dir_b_q <= g_issue;
+              dir_kind_q <= PROD_SQUARE;
+              square_block_q <= iss_block_q + 1'b1;
+            end
+            state_q <= B_READ;
+          end
+        end
+
+        B_READ: begin
+          if (rd_index < settle_q[SETTLE_CYCLES-1]) begin
+            tbl_re_q   <= 1'b1;
+            tbl_rref_q <= read_ref;
+            if (iss_j_q == block_mask) begin
+              iss_j_q <= '0;
+              iss_block_q <= iss_block_q + 1'b1;
+              if (iss_m_q + 1'b1 != table_blocks) begin
+                iss_m_q <= iss_m_q + 1'b1;
+                state_q <= B_BLOCK;
+              end else if (table_q != last_table) begin
+                table_q <= table_q + 1'b1;
+                state_q <= B_TABLE;
+              end else begin
+                state_q <= B_TAIL;
+              end
+            end else begin
+              iss_j_q <= iss_j_q + 1'b1;
+            end
+          end
+        end
+
+        B_TAIL: begin
+          if (drained) begin
+            unique case (cmd_q.kind)
+              CMD_TWIDDLE: begin
+                ret_copy_q <= 1'b1;
+                ret_d_q <= BLOCK_BITS'(TOP_STAGE - 1);
+                ret_i_q <= '0;
+                copy_d_q <= BLOCK_BITS'(TOP_STAGE - 1);
+                copy_i_q <= '0;
+                copy_addr_q <= '0;
+                copy_stride_q <= TABLE_ADDR_BITS'(2);
+                state_q <= B_COPY;
+              end
+              CMD_WEIGHT: begin
+                if (outputs_done) state_q <= B_FLUSH;
+              end
+              default: state_q <= B_DONE;
+            endcase
+          end
+        end
+
+        // stage d < TOP_STAGE holds the even-step entries of the top stage
+        B_COPY: begin
+          tbl_re_q <= 1'b1;
+          tbl_rref_q <= '{
+              table_id: TBL_TWIDDLE,
+              bank: TABLE_BANK_BITS'(TOP_STAGE),
+              addr: copy_addr_q
+          };
+          if (copy_i_q == (TABLE_ADDR_BITS'(1) << copy_d_q) - 1'b1) begin
+            copy_i_q <= '0;
+            copy_addr_q <= '0;
+            copy_stride_q <= copy_stride_q << 1;
+            copy_d_q <= copy_d_q - 1'b1;
+            if (copy_d_q == '0) state_q <= B_COPY_END;
+          end else begin
+            copy_i_q <= copy_i_q + 1'b1;
+            copy_addr_q <= copy_addr_q + copy_stride_q;
+          end
+        end
+
+        B_COPY_END: begin
+          if (drained) state_q <= B_DONE;
+        end
+
+        B_FLUSH: begin
+          if (!stream_owned) state_q <= B_DONE;
+        end
+
+        B_DONE: begin
+          done_q  <= 1'b1;
+          state_q <= B_IDLE;
+        end
+
+        B_FAIL, B_CANCEL: begin
+          dir_valid_q <= 1'b0;
+          if (!stream_owned && drained) begin
+            if (state_q == B_CANCEL) begin
+              state_q <= B_IDLE;
+            end else if (fail_seen_q[fail_unit]) begin
+              fault_q <= 1'b1;
+              state_q <= B_IDLE;
+            end else begin
+              fail_seen_q[fail_unit] <= 1'b1;
+              state_q <= B_START;
+            end
+          end
+        end
+
+        default: state_q <= B_IDLE;
+      endcase
+
+      // A failed attempt drops what is in flight and starts again at its
+      // table. A cancel stops the command.
+      if (fail_now) begin
+        quiet_q <= 1'b1;
+        dir_valid_q <= 1'b0;
+        miss_q <= res_mismatch && is_factor;
+        state_q <= B_FAIL;
+      end
+      if (cancel_i && (state_q != B_IDLE)) begin
+        quiet_q <= 1'b1;
+        dir_valid_q <= 1'b0;
+        done_q <= 1'b0;
+        state_q <= B_CANCEL;
+      end
+    end
+  end
+
+  assign busy_o = (state_q != B_IDLE);
+  assign done_o = done_q;
+  assign check_ok_o = check_ok_q;
+  assign miss_o = miss_q;
+  assign fault_o = fault_q;
+  assign ecc_corrected_o = ecc_corrected_q;
+  assign ecc_lost_o = ecc_lost_q;
+
+  // ASSERTIONS
+  `GV_ASSERT_KNOWN(build_tbl_we_known, tbl_we_o)
+  `GV_ASSERT_KNOWN(build_tbl_re_known, tbl_re_o)
+  `GV_ASSERT(build_reads_bounded, reads_q < 7'd64)
+  `GV_ASSERT(
+      build_power_of_block,
+      ret_product |-> g_valid_q[ret_block_q[0]] && (g_block_q[ret_block_q[0]] == ret_block_q))
+  `GV_ASSERT(build_one_write_source, $onehot0({res_entry, ret_copy_write, out_write}))
+  `GV_ASSERT(
+      build_entry_in_range,
+      res_entry && !is_factor |-> (wr_index_q < (is_twiddle ? IDX_BITS'(1 << TOP_STAGE) : IDX_BITS'(weight_size))))
+  `GV_ASSERT(build_factor_in_range,
+             res_entry && is_factor |-> (wr_index_q[DIGIT_BITS+:2] <= last_table))
+  `GV_ASSERT(build_quiet_idle, (state_q == B_IDLE) |-> !tbl_re_o && !tbl_we_o && !build_valid_o)
+  `GV_ASSERT(build_weight_size, is_weight && (state_q == B_SCALAR) |-> (cmd_q.log_m != '0))
+  `GV_ASSERT(build_size_range, (state_q == B_START) |-> (int'(log_n_i) <= LOG_MAX))
+  `GV_ASSERT(build_stream_weights, stream_owned |-> is_weight)
+
+endmodule

@@ -1,0 +1,146 @@
+// Product path of the table builds: issue to the scale build port, and both copies' results compared.
+module gv_ntt_setup_prod
+  import gv_ntt_pkg::*;
+  import gv_ntt_setup_pkg::*;
+#(
+    parameter int FIELD_BITS = 255
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ISSUE
+    input logic entry_valid_i,  // read-back word times the block power, never waits
+    input logic [FIELD_BITS-1:0] entry_a_i,
+    input logic [FIELD_BITS-1:0] entry_b_i,
+    input logic direct_valid_i,  // held until taken
+    input logic [FIELD_BITS-1:0] direct_a_i,
+    input logic [FIELD_BITS-1:0] direct_b_i,
+    input prod_kind_e direct_kind_i,
+    output logic direct_take_o,
+    input logic quiet_i,
+    output logic idle_o,
+
+    // SCALE BUILD PORT
+    output logic                  build_valid_o,
+    output logic [FIELD_BITS-1:0] build_a_o,
+    output logic [FIELD_BITS-1:0] build_b_o,
+    output logic [           7:0] build_tag_o,
+    input  logic                  build_valid_i,
+    input  logic [FIELD_BITS-1:0] build_result_a_i,
+    input  logic [FIELD_BITS-1:0] build_result_b_i,
+    input  logic [           7:0] build_tag_i,
+
+    // RESULT
+    output logic                        res_valid_o,
+    output prod_kind_e                  res_kind_o,
+    output logic       [FIELD_BITS-1:0] res_data_o,   // copy a
+    output logic                        res_equal_o,  // both copies agree
+    output logic                        res_one_o     // copy a is the plain integer one
+);
+
+  `include "gv_assert.svh"
+
+  localparam logic [FIELD_BITS-1:0] P_MOD = FIELD_BITS'(gv_ntt_field_pkg::field_p(FIELD_BITS));
+  localparam logic [FIELD_BITS-1:0] PLAIN_ONE = FIELD_BITS'(1);
+  localparam int COUNT_BITS_PROD = 7;
+
+  // ISSUE
+  logic build_valid_q;
+  logic [FIELD_BITS-1:0] build_a_q, build_b_q;
+  prod_kind_e build_kind_q;
+  logic [COUNT_BITS_PROD-1:0] outstanding_q;
+
+  assign direct_take_o = direct_valid_i && !entry_valid_i && !quiet_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_valid_q <= 1'b0;
+      outstanding_q <= '0;
+    end else begin
+      build_valid_q <= entry_valid_i || direct_take_o;
+      outstanding_q <= outstanding_q + COUNT_BITS_PROD'(build_valid_q) -
+          COUNT_BITS_PROD'(build_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (entry_valid_i) begin
+      build_a_q <= entry_a_i;
+      build_b_q <= entry_b_i;
+      build_kind_q <= PROD_ENTRY;
+    end else begin
+      build_a_q <= direct_a_i;
+      build_b_q <= direct_b_i;
+      build_kind_q <= direct_kind_i;
+    end
+  end
+
+  assign build_valid_o = build_valid_q;
+  assign build_a_o = build_a_q;
+  assign build_b_o = build_b_q;
+  assign build_tag_o = 8'(build_kind_q);
+
+  // RESULTS
+  logic res1_valid_q, res2_valid_q, res3_valid_q;
+  prod_kind_e res1_kind_q, res2_kind_q, res3_kind_q;
+  logic [FIELD_BITS-1:0] res1_a_q, res1_b_q, res2_a_q, res3_a_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res1_valid_q <= 1'b0;
+      res2_valid_q <= 1'b0;
+      res3_valid_q <= 1'b0;
+    end else begin
+      res1_valid_q <= build_valid_i;
+      res2_valid_q <= res1_valid_q;
+      res3_valid_q <= res2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    res1_a_q <= build_result_a_i;
+    res1_b_q <= build_result_b_i;
+    res1_kind_q <= prod_kind_e'(build_tag_i[1:0]);
+    res2_a_q <= res1_a_q;
+    res2_kind_q <= res1_kind_q;
+    res3_a_q <= res2_a_q;
+    res3_kind_q <= res2_kind_q;
+  end
+
+  logic unused_tag;
+  assign unused_tag = ^build_tag_i[7:2];
+
+  gv_ntt_setup_equal #(
+      .WIDTH(FIELD_BITS)
+  ) u_copies_equal (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (res1_a_q),
+      .b_i    (res1_b_q),
+      .equal_o(res_equal_o)
+  );
+
+  gv_ntt_setup_equal #(
+      .WIDTH(FIELD_BITS)
+  ) u_one_equal (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (res1_a_q),
+      .b_i    (PLAIN_ONE),
+      .equal_o(res_one_o)
+  );
+
+  assign res_valid_o = res3_valid_q;
+  assign res_kind_o = res3_kind_q;
+  assign res_data_o = res3_a_q;
+  assign idle_o = !build_valid_q && (outstanding_q == '0) && !res1_valid_q && !res2_valid_q &&
+      !res3_valid_q;
+
+  // ASSERTIONS
+  `GV_ASSERT_KNOWN(prod_valid_known, build_valid_o)
+  `GV_ASSERT(prod_operands_reduced, build_valid_o |-> (build_a_o < P_MOD) && (build_b_o < P_MOD))
+  `GV_ASSERT(prod_result_expected, build_valid_i |-> (outstanding_q != '0) || build_valid_q)
+  `GV_ASSERT(prod_outstanding_bounded, outstanding_q < COUNT_BITS_PROD'(64))
+  `GV_ASSERT(prod_direct_held, direct_valid_i && !direct_take_o && !quiet_i |=> direct_valid_i)
+
+endmodule
