@@ -12,6 +12,13 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
   stall ADDR NTH CYCLES                 read NTH (from 1) of the burst at ADDR is held CYCLES more
   timeout VALUE                         PASS_TIMEOUT written before every phase
   rings DRING CRING                     ring bases of the phases that follow
+  scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before every phase
+  regwrite NAME VALUE STROBE            register write by name
+  regcheck NAME VALUE MASK              register read, compared under MASK
+  regbad OFFSET                         a read and a write at OFFSET, both answered SLVERR
+  idle CYCLES                           wait with the ring idle
+  werr SEQ LO HI                        the record write of job SEQ is answered with an error
+                                        from [LO, HI), which the host repairs after the halt
   reset                                 reset, reset values, wait for the reset-time tables
   src ADDR COUNT V..                    memory image that must not change
   fill ADDR COUNT V..                   memory image
@@ -81,6 +88,7 @@ UPSET_TARGETS = {
     "landing": 0, "tile": 1, "delay": 2, "reorder": 3, "twiddle": 4, "factor": 5, "weight": 6,
     "wbuf": 7, "scale_delay": 8, "check_lane": 9, "core_mul": 16, "scale_data_mul": 17,
     "scale_factor_mul": 18, "check_mul": 19, "check_lane_mul": 20, "scale_out_mul": 21,
+    "factor_w": 10,
 }
 
 
@@ -221,6 +229,10 @@ class Case:
             noaccess = True
         elif reason is not None:
             want.update(status="BAD_DESC", reason=reason, passes=0)
+        if "record_error" in job:
+            slot_addr = CRING_BASE + slot * SLOT_BYTES
+            self.emit("wrerr", f"{slot_addr:x}", f"{slot_addr + SLOT_BYTES:x}", RESP[job["record_error"]])
+            self.emit("werr", seq, f"{slot_addr:x}", f"{slot_addr + SLOT_BYTES:x}")
         self.emit("job", seq, count, int(noaccess), *(f"{b:x}" for b in beats), name)
 
         if not noaccess:
@@ -361,12 +373,26 @@ class Case:
                   int(memory.get("reorder", True)), spec.get("seed", 1))
         if "pass_timeout" in spec:
             self.emit("timeout", f"{spec['pass_timeout']:x}")
+        if "scrub" in spec:
+            self.emit("scrub", *(f"{v:x}" for v in spec["scrub"]))
         self.emit("rings", f"{DRING_BASE:x}", f"{CRING_BASE:x}")
         for action in spec.get("reset_actions", []):
             self.action(-1, dict(action, event="reset"), 0, 0, 0)
         self.emit("reset")
         phases = spec.get("phases", [{"jobs": spec.get("jobs", [])}])
         for phase in phases:
+            if "idle" in phase:
+                self.emit("idle", phase["idle"])
+                continue
+            if "registers" in phase:
+                for op in phase["registers"]:
+                    if op[0] == "bad":
+                        self.emit("regbad", f"{op[1]:x}")
+                    elif op[0] == "write":
+                        self.emit("regwrite", op[1], f"{op[2]:x}", f"{op[3] if len(op) > 3 else 15:x}")
+                    else:
+                        self.emit("regcheck", op[1], f"{op[2]:x}", f"{op[3] if len(op) > 3 else 0xFFFFFFFF:x}")
+                continue
             if phase.get("reset"):
                 for action in phase.get("reset_actions", []):
                     self.action(-1, dict(action, event="reset"), 0, 0, 0)

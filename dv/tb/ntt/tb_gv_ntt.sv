@@ -127,11 +127,23 @@ module tb_gv_ntt;
   end
 
   task automatic reg_write(input string name, input int unsigned data);
-    int unsigned addr = header({"REG_", name});
+    logic [1:0] resp;
+    raw_write(header({"REG_", name}), data, 4'hF, resp);
+    if (resp != RESP_OKAY) mismatch($sformatf("register write of %s answered %0d", name, resp));
+  endtask
+
+  task automatic reg_read(input string name, output int unsigned data);
+    logic [1:0] resp;
+    raw_read(header({"REG_", name}), data, resp);
+    if (resp != RESP_OKAY) mismatch($sformatf("register read of %s answered %0d", name, resp));
+  endtask
+
+  task automatic raw_write(input int unsigned addr, input int unsigned data, input logic [3:0] strobe,
+                           output logic [1:0] resp);
     s_awaddr  <= addr[AXIL_ADDR_BITS-1:0];
     s_awvalid <= 1'b1;
     s_wdata   <= data;
-    s_wstrb   <= 4'hF;
+    s_wstrb   <= strobe;
     s_wvalid  <= 1'b1;
     fork
       begin
@@ -144,18 +156,17 @@ module tb_gv_ntt;
       end
     join
     do @(posedge clk); while (!(s_bvalid && s_bready));
-    if (s_bresp != RESP_OKAY) mismatch($sformatf("register write of %s answered %0d", name, s_bresp));
+    resp = s_bresp;
   endtask
 
-  task automatic reg_read(input string name, output int unsigned data);
-    int unsigned addr = header({"REG_", name});
+  task automatic raw_read(input int unsigned addr, output int unsigned data, output logic [1:0] resp);
     s_araddr  <= addr[AXIL_ADDR_BITS-1:0];
     s_arvalid <= 1'b1;
     do @(posedge clk); while (!s_arready);
     s_arvalid <= 1'b0;
     do @(posedge clk); while (!(s_rvalid && s_rready));
     data = s_rdata;
-    if (s_rresp != RESP_OKAY) mismatch($sformatf("register read of %s answered %0d", name, s_rresp));
+    resp = s_rresp;
   endtask
 
   // RESET
@@ -432,6 +443,25 @@ module tb_gv_ntt;
   // UPSETS
   `include "tb_ntt_upsets.svh"
 
+  // PERFORMANCE COUNTERS SINCE RESET
+  longint unsigned passes_sum = 0, elems_sum = 0;
+  bit elems_known = 1'b1;  // every job since reset ended OK without a retry
+
+  task automatic perf_check();
+    int unsigned value, high;
+    reg_read("PERF_PASSES", value);
+    $display("NOTE PERF_PASSES %0d, records give %0d", value, passes_sum);
+    if (value != passes_sum)
+      mismatch($sformatf("PERF_PASSES is %0d, the records since reset give %0d passes", value,
+                         passes_sum));
+    reg_read("PERF_ELEMS_LO", value);
+    reg_read("PERF_ELEMS_HI", high);
+    $display("NOTE PERF_ELEMS %0d", {high, value});
+    if (elems_known && {high, value} != elems_sum)
+      mismatch($sformatf("PERF_ELEMS is %0d, the jobs since reset wrote %0d elements",
+                         {high, value}, elems_sum));
+  endtask
+
   // RECORD CHECK
   task automatic check_record(input int slot, output int status);
     int seq = job_of_slot[slot];
@@ -445,6 +475,9 @@ module tb_gv_ntt;
     end
     status = int'(word[0][3:0]);
     job_done[seq] = 1'b1;
+    passes_sum += word[5];
+    if (status == 0 && word[4] == 0) elems_sum += job_count[seq] * word[5];
+    else elems_known = 1'b0;
     $display("RECORD job=%0d status=%0d reason=%0d pass=%0d index=%0d tag=%h retries=%0d passes=%0d",
              seq, word[0][3:0], word[0][7:4], word[0][10:8], word[1], {word[3], word[2]}, word[4],
              word[5]);
@@ -587,6 +620,29 @@ module tb_gv_ntt;
   int phase_jobs[$];
   bit timeout_set = 1'b0;
   int unsigned timeout_value;
+  bit scrub_set = 1'b0;
+  int unsigned scrub_ctrl, scrub_interval;
+  longint unsigned werr_lo[int], werr_hi[int];  // record slot answered with an error, by job
+
+  // A lost record halts the ring. The host repairs the slot, clears WERR and the job runs again.
+  task automatic werr_check(input int seq, input int unsigned head);
+    int unsigned value, new_head;
+    reg_read("STATUS", value);
+    if ((value & header("STATUS_WERR")) == 0 || (value & header("STATUS_HALTED")) == 0)
+      mismatch($sformatf("job %0d: STATUS %h after a lost record, expected WERR and HALTED", seq,
+                         value));
+    repeat (HALT_HOLD) @(posedge clk);
+    reg_read("RING_HEAD", new_head);
+    if (new_head != head)
+      mismatch($sformatf("ring moved from %0d to %0d while halted on a lost record", head,
+                         new_head));
+    passes_sum += rec_want[seq*REC_CHECKED+5];
+    elems_sum += job_count[seq] * rec_want[seq*REC_CHECKED+5];
+    u_harness.remove_write_errors(werr_lo[seq], werr_hi[seq]);
+    werr_lo.delete(seq);
+    reg_write("STATUS", header("STATUS_WERR"));
+    $display("NOTE job %0d: record slot repaired and WERR cleared at cycle %0d", seq, cycle);
+  endtask
   bit phase_cut = 1'b0;  // ended by a reset
 
   task automatic take_action(input int i);
@@ -627,6 +683,10 @@ module tb_gv_ntt;
     if (value != log2) mismatch($sformatf("RING_LOG2 reads %0d, written %0d", value, log2));
     reg_write("IRQ_ENABLE", header("IRQ_DONE") | header("IRQ_ERROR") | header("IRQ_PFAULT") |
               header("IRQ_WERR"));
+    if (scrub_set) begin
+      reg_write("SCRUB_INTERVAL", scrub_interval);
+      reg_write("SCRUB_CTRL", scrub_ctrl);
+    end
     if (timeout_set) begin
       reg_write("PASS_TIMEOUT", timeout_value);
       reg_read("PASS_TIMEOUT", value);
@@ -690,6 +750,12 @@ module tb_gv_ntt;
           pfault_check(seq, head);
         end
       end
+      if ((irq_bits & header("IRQ_WERR")) != 0) begin
+        if (done < phase_jobs.size() && werr_lo.exists(job_of_slot[head])) begin
+          werr_check(job_of_slot[head], head);
+          irq_bits &= ~header("IRQ_WERR");
+        end
+      end
       if ((irq_bits & ~(owed | kinds)) != 0)
         mismatch($sformatf("IRQ_STATUS %h with no completion of that kind", irq_bits));
       owed = kinds & ~irq_bits;
@@ -738,6 +804,9 @@ module tb_gv_ntt;
     reg_read("PERF_SETUP", value);
     $display("SETUP after=reset cycles=%0d", value);
     counters_seen();
+    passes_sum = 0;
+    elems_sum = 0;
+    elems_known = 1'b1;
   endtask
 
   // CASE FILE
@@ -878,6 +947,47 @@ module tb_gv_ntt;
           actions.push_back(act);
         end
         "rings": code = $fscanf(fd, "%h %h", dring_base, cring_base);
+        "scrub": begin
+          code = $fscanf(fd, "%h %h", scrub_ctrl, scrub_interval);
+          scrub_set = 1'b1;
+        end
+        "regwrite": begin
+          code = $fscanf(fd, "%s %h %h", text, a0, a1);
+          begin
+            logic [1:0] resp;
+            raw_write(header({"REG_", text}), a0[31:0], a1[3:0], resp);
+            if (resp != RESP_OKAY) mismatch($sformatf("register write of %s answered %0d", text, resp));
+          end
+        end
+        "regcheck": begin
+          int unsigned value;
+          code = $fscanf(fd, "%s %h %h", text, a0, a1);
+          reg_read(text, value);
+          if ((value & a1[31:0]) != (a0[31:0] & a1[31:0]))
+            mismatch($sformatf("%s reads %h, expected %h under mask %h", text, value, a0[31:0],
+                               a1[31:0]));
+        end
+        "regbad": begin
+          int unsigned value;
+          logic [1:0] resp;
+          code = $fscanf(fd, "%h", a0);
+          raw_read(a0[31:0], value, resp);
+          if (resp != RESP_SLVERR || value != 0)
+            mismatch($sformatf("read of offset %h answered %0d with %h, expected SLVERR and zero",
+                               a0, resp, value));
+          raw_write(a0[31:0], 32'hFFFF_FFFF, 4'hF, resp);
+          if (resp != RESP_SLVERR)
+            mismatch($sformatf("write of offset %h answered %0d, expected SLVERR", a0, resp));
+        end
+        "idle": begin
+          code = $fscanf(fd, "%d", n0);
+          repeat (n0) @(posedge clk);
+        end
+        "werr": begin
+          code = $fscanf(fd, "%d %h %h", seq, a0, a1);
+          werr_lo[seq] = a0;
+          werr_hi[seq] = a1;
+        end
         "reset": begin
           apply_reset(16);
           after_reset();
@@ -907,6 +1017,7 @@ module tb_gv_ntt;
               mismatch($sformatf("%s is %0d, expected %0d to %0d", count_name[i], value,
                                  count_min[i], count_max[i]));
           end
+          perf_check();
           reg_read("CNT_ECC_CORR", value);
           $display("NOTE ECC words corrected %0d", value);
           $display("NOTE 512-byte reads in flight peaked at %0d", inflight_peak);

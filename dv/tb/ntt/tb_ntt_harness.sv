@@ -206,6 +206,10 @@ module tb_ntt_harness
     werr_count++;
   endfunction
 
+  function automatic void remove_write_errors(input longint unsigned lo, input longint unsigned hi);
+    for (int i = 0; i < werr_count; i++) if (werr_lo[i] < hi && lo < werr_hi[i]) werr_hi[i] = werr_lo[i];
+  endfunction
+
   function automatic logic [1:0] write_resp_at(input longint unsigned addr);
     for (int i = 0; i < werr_count; i++) if (addr >= werr_lo[i] && addr < werr_hi[i]) return werr_resp[i];
     return RESP_OKAY;

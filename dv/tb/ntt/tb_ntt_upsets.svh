@@ -10,6 +10,7 @@
   localparam int UP_WBUF = 7;
   localparam int UP_SCALE_DELAY = 8;
   localparam int UP_CHECK_LANE = 9;
+  localparam int UP_FACTOR_W = 10;
   localparam int UP_CORE_MUL = 16;
   localparam int UP_SCALE_DATA_MUL = 17;
   localparam int UP_SCALE_FACTOR_MUL = 18;
@@ -109,6 +110,7 @@
   `NTT_RAM_UPSET(reorder, u_harness.dut.u_core.u_reorder.u_ram_reorder)
   `NTT_TABLE_UPSET(twiddle, u_harness.dut.u_core.g_stage[UPSET_STAGE].u_stage.g_product.u_ram_twiddle)
   `NTT_TABLE_UPSET(factor, u_harness.dut.u_scale.g_table[UPSET_BANK].u_ram)
+  `NTT_TABLE_UPSET(factor_w, u_harness.dut.u_scale.g_table[0].u_ram)
   `NTT_TABLE_UPSET(weight, u_harness.dut.u_check.g_region[0].u_ram)
   `NTT_RAM_UPSET(wbuf, u_harness.dut.u_store.u_ram)
   `NTT_RAM_UPSET(scale_delay, u_harness.dut.u_scale.u_ram_delay)
@@ -128,6 +130,7 @@
       UP_REORDER: upset_reorder(i);
       UP_TWIDDLE: upset_twiddle(i);
       UP_FACTOR: upset_factor(i);
+      UP_FACTOR_W: upset_factor_w(i);
       UP_WEIGHT: upset_weight(i);
       UP_WBUF: upset_wbuf(i);
       UP_SCALE_DELAY: upset_scale_delay(i);
