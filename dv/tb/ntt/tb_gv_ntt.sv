@@ -213,6 +213,17 @@ module tb_gv_ntt;
                  ));
   end
 
+  // The engine reads only into reserved landing space, so RREADY and BREADY stay high.
+  bit ready_low_seen = 1'b0;
+
+  always @(posedge clk)
+    if (rst_n && release_edges > 3 && (!u_harness.m_rready || !u_harness.m_bready) &&
+        !ready_low_seen) begin
+      ready_low_seen = 1'b1;
+      mismatch($sformatf("cycle %0d: RREADY %b BREADY %b outside reset", cycle, u_harness.m_rready,
+                         u_harness.m_bready));
+    end
+
   // JOBS FROM THE CASE FILE
   logic [AXI_DATA_BITS-1:0] job_desc[int];  // seq * 4 + beat
   string job_name[int];
@@ -395,6 +406,9 @@ module tb_gv_ntt;
         automatic longint unsigned last = addr + (u_harness.m_awlen + 1) * BEAT_BYTES - 1;
         if (current_seq < 0) mismatch($sformatf("write at %h with no job running", addr));
         else if (u_harness.m_awid == 0) begin
+          if (writes_open != 0)
+            mismatch($sformatf("job %0d record written with %0d data write bursts unanswered",
+                               current_seq, writes_open));
           if (addr != cring_base + current_slot * REC_SLOT)
             mismatch($sformatf("job %0d record written at %h, its slot is at %h", current_seq, addr,
                                cring_base + current_slot * REC_SLOT));
