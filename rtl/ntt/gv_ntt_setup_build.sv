@@ -67,6 +67,7 @@ module gv_ntt_setup_build
   localparam int IDX_BITS = (SUB_LOG_MAX + 1 > 10) ? SUB_LOG_MAX + 1 : 10;
   localparam int BLOCK_BITS = 5;
   localparam int OUT_BITS = SUB_LOG_MAX + 1;
+  localparam int STALL_BITS = 8;
 
   localparam logic [FIELD_BITS-1:0] MONT_ONE = FIELD_BITS'(field_mont_one(FIELD_BITS));
   localparam logic [FIELD_BITS-1:0] MONT_R2 = FIELD_BITS'(field_mont_r2(FIELD_BITS));
@@ -100,6 +101,7 @@ module gv_ntt_setup_build
     B_SCALAR,
     B_OWN,
     B_TABLE,
+    B_NEXT,
     B_BLOCK,
     B_READ,
     B_TAIL,
@@ -190,7 +192,8 @@ module gv_ntt_setup_build
   logic dir_valid_q, dir_take;
   logic [FIELD_BITS-1:0] dir_a_q, dir_b_q;
   prod_kind_e dir_kind_q;
-  logic prod_idle, drained, reads_pending;
+  logic prod_idle, prod_waiting, prod_arrival, drained, reads_pending;
+  logic fail_now, active, stalled, epoch_step;
   logic tbl_re_q, tbl_we_q;
 
   assign reads_pending = tbl_re_q || (reads_q != '0) || ret_valid_q;
@@ -249,7 +252,10 @@ module gv_ntt_setup_build
       .direct_kind_i   (dir_kind_q),
       .direct_take_o   (dir_take),
       .quiet_i         (quiet_q),
+      .epoch_step_i    (epoch_step),
       .idle_o          (prod_idle),
+      .waiting_o       (prod_waiting),
+      .arrival_o       (prod_arrival),
       .build_valid_o   (build_valid_o),
       .build_a_o       (build_a_o),
       .build_b_o       (build_b_o),
@@ -274,10 +280,25 @@ module gv_ntt_setup_build
   assign res_scalar = res_live && !res_mismatch && (res_kind == PROD_SCALAR);
 
   // FAILURES
-  logic fail_now, active;
+  // A product that never comes back (the scaling stage was flushed) fails
+  // the attempt after STALL_LIMIT cycles without progress, so the build
+  // cannot hang.
+  logic [STALL_BITS-1:0] stall_q;
 
-  assign active   = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});
-  assign fail_now = active && (res_mismatch || (ret_valid_q && ret_lost_q));
+  assign active = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});
+  assign stalled = (stall_q == '1);
+  assign fail_now = active && (res_mismatch || (ret_valid_q && ret_lost_q) || stalled);
+  assign epoch_step = fail_now || (cancel_i && (state_q != B_IDLE));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else if (!active || prod_arrival || resp_mine || !(prod_waiting || (reads_q != '0))) begin
+      stall_q <= '0;
+    end else begin
+      stall_q <= stall_q + 1'b1;
+    end
+  end
 
   // CORE STREAM
   logic elems_done;
@@ -622,6 +643,15 @@ module gv_ntt_setup_build
           end
         end
 
+        // A table is done only when its last entry is written, so that a
+        // failure before then restarts this table and not the next one.
+        B_NEXT: begin
+          if (drained) begin
+            table_q <= table_q + 1'b1;
+            state_q <= B_TABLE;
+          end
+        end
+
         // one free read slot per block, for the square of the next base power
         B_BLOCK: begin
           if (!chained) begin
@@ -653,8 +683,7 @@ module gv_ntt_setup_build
                 iss_m_q <= iss_m_q + 1'b1;
                 state_q <= B_BLOCK;
               end else if (table_q != last_table) begin
-                table_q <= table_q + 1'b1;
-                state_q <= B_TABLE;
+                state_q <= B_NEXT;
               end else begin
                 state_q <= B_TAIL;
               end

@@ -1,4 +1,4 @@
-// Product path of the table builds: issue to the scale build port, and both copies' results compared.
+// Product path of the table builds, with the results of both scaling copies compared.
 module gv_ntt_setup_prod
   import gv_ntt_pkg::*;
   import gv_ntt_setup_pkg::*;
@@ -18,7 +18,10 @@ module gv_ntt_setup_prod
     input prod_kind_e direct_kind_i,
     output logic direct_take_o,
     input logic quiet_i,
+    input logic epoch_step_i,  // products in flight become stale
     output logic idle_o,
+    output logic waiting_o,  // products of this epoch in flight
+    output logic arrival_o,  // a result of this epoch came back
 
     // SCALE BUILD PORT
     output logic                  build_valid_o,
@@ -43,6 +46,16 @@ module gv_ntt_setup_prod
   localparam logic [FIELD_BITS-1:0] P_MOD = FIELD_BITS'(gv_ntt_field_pkg::field_p(FIELD_BITS));
   localparam logic [FIELD_BITS-1:0] PLAIN_ONE = FIELD_BITS'(1);
   localparam int COUNT_BITS_PROD = 7;
+  localparam int EPOCH_BITS = 6;
+
+  // EPOCH
+  // A product comes back with the epoch it was issued in. The scaling stage
+  // drops build products on its own flush, so after a failed or cancelled
+  // attempt nothing waits for the old ones, and a late one is ignored.
+  logic [EPOCH_BITS-1:0] epoch_q;
+  logic arrival;
+
+  assign arrival = build_valid_i && (build_tag_i[7:2] == epoch_q);
 
   // ISSUE
   logic build_valid_q;
@@ -56,10 +69,16 @@ module gv_ntt_setup_prod
     if (!rst_ni) begin
       build_valid_q <= 1'b0;
       outstanding_q <= '0;
+      epoch_q <= '0;
     end else begin
-      build_valid_q <= entry_valid_i || direct_take_o;
-      outstanding_q <= outstanding_q + COUNT_BITS_PROD'(build_valid_q) -
-          COUNT_BITS_PROD'(build_valid_i);
+      build_valid_q <= (entry_valid_i || direct_take_o) && !epoch_step_i;
+      if (epoch_step_i) begin
+        epoch_q <= epoch_q + 1'b1;
+        outstanding_q <= '0;
+      end else begin
+        outstanding_q <= outstanding_q + COUNT_BITS_PROD'(build_valid_q) -
+            COUNT_BITS_PROD'(arrival);
+      end
     end
   end
 
@@ -78,7 +97,7 @@ module gv_ntt_setup_prod
   assign build_valid_o = build_valid_q;
   assign build_a_o = build_a_q;
   assign build_b_o = build_b_q;
-  assign build_tag_o = 8'(build_kind_q);
+  assign build_tag_o = {epoch_q, build_kind_q};
 
   // RESULTS
   logic res1_valid_q, res2_valid_q, res3_valid_q;
@@ -91,9 +110,9 @@ module gv_ntt_setup_prod
       res2_valid_q <= 1'b0;
       res3_valid_q <= 1'b0;
     end else begin
-      res1_valid_q <= build_valid_i;
-      res2_valid_q <= res1_valid_q;
-      res3_valid_q <= res2_valid_q;
+      res1_valid_q <= arrival && !epoch_step_i;
+      res2_valid_q <= res1_valid_q && !epoch_step_i;
+      res3_valid_q <= res2_valid_q && !epoch_step_i;
     end
   end
 
@@ -106,9 +125,6 @@ module gv_ntt_setup_prod
     res3_a_q <= res2_a_q;
     res3_kind_q <= res2_kind_q;
   end
-
-  logic unused_tag;
-  assign unused_tag = ^build_tag_i[7:2];
 
   gv_ntt_setup_equal #(
       .WIDTH(FIELD_BITS)
@@ -135,12 +151,15 @@ module gv_ntt_setup_prod
   assign res_data_o = res3_a_q;
   assign idle_o = !build_valid_q && (outstanding_q == '0) && !res1_valid_q && !res2_valid_q &&
       !res3_valid_q;
+  assign waiting_o = build_valid_q || (outstanding_q != '0);
+  assign arrival_o = arrival;
 
   // ASSERTIONS
   `GV_ASSERT_KNOWN(prod_valid_known, build_valid_o)
   `GV_ASSERT(prod_operands_reduced, build_valid_o |-> (build_a_o < P_MOD) && (build_b_o < P_MOD))
-  `GV_ASSERT(prod_result_expected, build_valid_i |-> (outstanding_q != '0) || build_valid_q)
+  `GV_ASSERT(prod_result_expected, arrival |-> (outstanding_q != '0) || build_valid_q)
   `GV_ASSERT(prod_outstanding_bounded, outstanding_q < COUNT_BITS_PROD'(64))
-  `GV_ASSERT(prod_direct_held, direct_valid_i && !direct_take_o && !quiet_i |=> direct_valid_i)
+  `GV_ASSERT(prod_direct_held,
+             direct_valid_i && !direct_take_o && !quiet_i && !epoch_step_i |=> direct_valid_i)
 
 endmodule
