@@ -1,4 +1,4 @@
-// Table setup of the NTT engine: which table to build next, table keys, and the scrubber.
+// Table setup of the NTT engine, which picks the next table to build and keeps the table keys.
 module gv_ntt_setup
   import gv_ntt_pkg::*;
   import gv_ntt_setup_pkg::*;

@@ -1,4 +1,4 @@
-// Table builder: powers by doubling through the scaling products, with earlier entries read back.
+// Table builder that makes powers by doubling through the scaling products, reading earlier entries back.
 module gv_ntt_setup_build
   import gv_ntt_pkg::*;
   import gv_ntt_field_pkg::*;
@@ -74,20 +74,24 @@ module gv_ntt_setup_build
   localparam logic [FIELD_BITS-1:0] SIGMA_MONT = FIELD_BITS'(field_sigma_mont(FIELD_BITS));
   localparam logic [FIELD_BITS-1:0] SIGMA_INV_MONT = FIELD_BITS'(field_sigma_inv_mont(FIELD_BITS));
 
-  typedef logic [LOG_MAX:0][FIELD_BITS-1:0] const_table_t;
+  // The constant tables have an entry for every 5-bit index, and those past
+  // LOG_MAX hold one and are never selected.
+  localparam int CONST_ENTRIES = 1 << LOG_BITS;
+
+  typedef logic [CONST_ENTRIES-1:0][FIELD_BITS-1:0] const_table_t;
 
   function automatic const_table_t root_table();
     const_table_t table_value;
-    for (int k = 0; k <= LOG_MAX; k++) begin
-      table_value[k] = FIELD_BITS'(field_root_mont(FIELD_BITS, k));
+    for (int k = 0; k < CONST_ENTRIES; k++) begin
+      table_value[k] = (k <= LOG_MAX) ? FIELD_BITS'(field_root_mont(FIELD_BITS, k)) : MONT_ONE;
     end
     return table_value;
   endfunction
 
   function automatic const_table_t inv_pow2_table();
     const_table_t table_value;
-    for (int k = 0; k <= LOG_MAX; k++) begin
-      table_value[k] = FIELD_BITS'(field_inv_pow2_mont(FIELD_BITS, k));
+    for (int k = 0; k < CONST_ENTRIES; k++) begin
+      table_value[k] = (k <= LOG_MAX) ? FIELD_BITS'(field_inv_pow2_mont(FIELD_BITS, k)) : MONT_ONE;
     end
     return table_value;
   endfunction
@@ -147,7 +151,7 @@ module gv_ntt_setup_build
   logic [IDX_BITS-1:0] rd_index, block_mask;
   logic [BLOCK_BITS-1:0] copy_d_q;
   logic [TABLE_ADDR_BITS-1:0] copy_i_q, copy_addr_q, copy_stride_q;
-  logic [2:0] fail_seen_q;
+  logic [3:0] fail_seen_q;  // per table of the command
   logic [1:0] fail_unit;
   logic [LOG_BITS:0] scalar_count_q;
   logic [LOG_BITS:0] scalar_done_q;
@@ -281,8 +285,8 @@ module gv_ntt_setup_build
 
   // FAILURES
   // A product that never comes back (the scaling stage was flushed) fails
-  // the attempt after STALL_LIMIT cycles without progress, so the build
-  // cannot hang.
+  // the attempt after 255 cycles without progress, and the build starts
+  // again instead of hanging.
   logic [STALL_BITS-1:0] stall_q;
 
   assign active = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});

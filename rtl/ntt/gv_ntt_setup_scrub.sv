@@ -61,6 +61,7 @@ module gv_ntt_setup_scrub
   table_ref_t bank_ref;
   logic [LOG_BITS-1:0] bank_log;
   logic addr_in_bank, bank_live, addr_last;
+  logic [(1<<BANK_BITS)-1:0] bank_valid;
   logic [BANK_BITS-1:0] bank_next;
 
   always_comb begin
@@ -77,13 +78,14 @@ module gv_ntt_setup_scrub
     end else begin
       bank_ref.table_id = TBL_WEIGHT;
       bank_ref.bank = TABLE_BANK_BITS'(int'(bank_q) - WEIGHT_FIRST);
-      bank_log = weight_log_i[int'(bank_q)-WEIGHT_FIRST];
+      bank_log = (int'(bank_q) == WEIGHT_FIRST) ? weight_log_i[0] : weight_log_i[1];
     end
   end
 
   assign addr_in_bank = ((addr_q >> bank_log) == '0);
   assign addr_last = (addr_q == (TABLE_ADDR_BITS'(1) << bank_log) - 1'b1);
-  assign bank_live = bank_valid_i[bank_q] && addr_in_bank;
+  assign bank_valid = {{((1 << BANK_BITS) - SCRUB_BANKS) {1'b0}}, bank_valid_i};
+  assign bank_live = bank_valid[bank_q] && addr_in_bank;
   assign bank_next = (int'(bank_q) == SCRUB_BANKS - 1) ? '0 : bank_q + 1'b1;
 
   // RESPONSE

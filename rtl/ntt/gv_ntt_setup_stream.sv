@@ -1,4 +1,4 @@
-// Core drive of a weights build: takes the core, streams s through it and collects its outputs.
+// Core drive of a weights build, which streams s through the core and collects its outputs.
 module gv_ntt_setup_stream
   import gv_ntt_pkg::*;
 #(
@@ -9,14 +9,14 @@ module gv_ntt_setup_stream
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                  take_i,         // pulse: own the core from the next cycle
-    input  logic                  start_i,        // pulse: start the owned core
+    input  logic                  take_i,         // own the core from the next cycle
+    input  logic                  start_i,        // start the owned core
     input  logic [  LOG_BITS-1:0] log_m_i,
     input  logic                  inverse_i,
     input  logic                  push_i,         // one element of s
     input  logic [FIELD_BITS-1:0] push_data_i,
-    input  logic                  pad_i,          // level: empty slots until every output is back
-    input  logic                  release_i,      // level: flush the core, then give it back
+    input  logic                  pad_i,          // empty slots until every output is back
+    input  logic                  release_i,      // flush the core, then give it back
     input  logic                  quiet_i,
     output logic                  owned_o,
     output logic                  startable_o,    // owned and idle
