@@ -214,10 +214,13 @@ module gv_ntt_job
         cfg.log_x = log_r;
         cfg.log_y = log_c;
       end
+      // The row index fills the low bits of a concatenated exponent, also
+      // under base NONE, so the shift is set in every direction.
       PASS_B: begin
-        cfg.src   = dst_addr;
-        cfg.dst   = scratch_addr;
+        cfg.src = dst_addr;
+        cfg.dst = scratch_addr;
         cfg.log_m = log_r;
+        cfg.exp_shift = log_c;
         if (inv) begin
           cfg.base = BASE_W;
           cfg.scale_output = 1'b1;
@@ -226,7 +229,6 @@ module gv_ntt_job
           cfg.w_negate = 1'b1;
         end else if (shifted) begin
           cfg.base = BASE_H;
-          cfg.exp_shift = log_c;
         end
       end
       PASS_C: begin
