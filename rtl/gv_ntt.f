@@ -3,6 +3,7 @@ gv_pkg.sv
 lib/gv_secded_pkg.sv
 ntt/gv_ntt_field_pkg.sv
 ntt/gv_ntt_pkg.sv
+ntt/gv_ntt_setup_pkg.sv
 lib/gv_rst_sync.sv
 lib/gv_fifo.sv
 lib/gv_ram_1r1w.sv
@@ -33,3 +34,10 @@ ntt/gv_ntt_core.sv
 ntt/gv_ntt_check.sv
 ntt/gv_ntt_store_plan.sv
 ntt/gv_ntt_store.sv
+ntt/gv_ntt_setup_equal.sv
+ntt/gv_ntt_setup_prod.sv
+ntt/gv_ntt_setup_stream.sv
+ntt/gv_ntt_setup_build.sv
+ntt/gv_ntt_setup_scrub.sv
+ntt/gv_ntt_setup.sv
+ntt/gv_ntt.sv
