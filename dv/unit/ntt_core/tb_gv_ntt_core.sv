@@ -25,7 +25,7 @@ module tb_gv_ntt_core;
 
   // DUT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic start = 1'b0;
   pass_cfg_t cfg = '0;
   logic flush = 1'b0;
@@ -370,6 +370,9 @@ module tb_gv_ntt_core;
     fd = $fopen({path, "/vectors.txt"}, "r");
     if (fd == 0) fail($sformatf("%s/vectors.txt", path), "no file");
 
+    // Reset falls before the first clock edge, so that flops with a random
+    // start value are reset before any RAM check samples them.
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
