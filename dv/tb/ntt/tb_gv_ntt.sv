@@ -339,6 +339,7 @@ module tb_gv_ntt;
   logic [AXI_LEN_BITS-1:0] read_len[1<<AXI_ID_BITS][$];
   int inflight = 0;
   int inflight_peak = 0;
+  bit error_seen[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -394,6 +395,14 @@ module tb_gv_ntt;
       end
 
       // READ DATA
+      if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rresp[1] && current_seq >= 0 &&
+          !error_seen.exists(current_seq)) begin
+        automatic int open_bursts = 0;
+        foreach (read_len[i]) open_bursts += read_len[i].size();
+        error_seen[current_seq] = 1'b1;
+        $display("NOTE job %0d: first error beat at cycle %0d with %0d read bursts open",
+                 current_seq, cycle, open_bursts);
+      end
       if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rlast) begin
         if (read_len[u_harness.m_rid].size() == 0)
           mismatch($sformatf("read data on ID %0d with no burst open", u_harness.m_rid));
