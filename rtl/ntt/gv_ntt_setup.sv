@@ -519,8 +519,10 @@ module gv_ntt_setup
   `GV_ASSERT_KNOWN(setup_prepare_known, prepare_i)
   `GV_ASSERT_KNOWN(setup_pass_active_known, pass_active_i)
   `GV_ASSERT_KNOWN(setup_ready_known, ready_o)
-  `GV_ASSERT(setup_no_build_in_pass, pass_active_i |-> !build_busy && !build_valid_o)
-  `GV_ASSERT(setup_no_scrub_in_pass, pass_active_i |-> !tbl_re_o && !tbl_we_o)
+  `GV_ASSERT(setup_build_starts_outside_pass, cmd_valid_q |-> !$past(pass_active_i))
+  `GV_ASSERT(setup_scrub_starts_outside_pass, scrub_re |-> !$past(pass_active_i))
+  `GV_ASSERT(setup_quiet_when_ready,
+             ready_o |-> !build_busy && !tbl_re_o && !tbl_we_o && !build_valid_o)
   `GV_ASSERT(setup_one_core_owner, core_own_o |-> !pass_active_i)
   `GV_ASSERT(setup_one_bus_master, !(build_busy && scrub_busy))
   `GV_ASSERT(setup_size_in_range,
