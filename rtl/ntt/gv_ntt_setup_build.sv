@@ -68,6 +68,7 @@ module gv_ntt_setup_build
   localparam int BLOCK_BITS = 5;
   localparam int OUT_BITS = SUB_LOG_MAX + 1;
   localparam int STALL_BITS = 8;
+  localparam int CORE_STALL_BITS = SUB_LOG_MAX + 4;
 
   localparam logic [FIELD_BITS-1:0] MONT_ONE = FIELD_BITS'(field_mont_one(FIELD_BITS));
   localparam logic [FIELD_BITS-1:0] MONT_R2 = FIELD_BITS'(field_mont_r2(FIELD_BITS));
@@ -197,7 +198,7 @@ module gv_ntt_setup_build
   logic [FIELD_BITS-1:0] dir_a_q, dir_b_q;
   prod_kind_e dir_kind_q;
   logic prod_idle, prod_waiting, prod_arrival, drained, reads_pending;
-  logic fail_now, active, stalled, epoch_step;
+  logic fail_now, active, stalled, epoch_step, core_lost;
   logic tbl_re_q, tbl_we_q;
 
   assign reads_pending = tbl_re_q || (reads_q != '0) || ret_valid_q;
@@ -285,12 +286,14 @@ module gv_ntt_setup_build
 
   // FAILURES
   // A product that never comes back (the scaling stage was flushed) fails
-  // the attempt after 255 cycles without progress, and the build starts
-  // again instead of hanging.
+  // the attempt after 255 cycles without progress. A core that gives no
+  // output for 16 * M_MAX cycles, or goes idle while it holds slots, does
+  // the same, so that the build starts again instead of hanging.
   logic [STALL_BITS-1:0] stall_q;
+  logic [CORE_STALL_BITS-1:0] core_stall_q;
 
   assign active = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});
-  assign stalled = (stall_q == '1);
+  assign stalled = (stall_q == '1) || (core_stall_q == '1) || core_lost;
   assign fail_now = active && (res_mismatch || (ret_valid_q && ret_lost_q) || stalled);
   assign epoch_step = fail_now || (cancel_i && (state_q != B_IDLE));
 
@@ -333,6 +336,7 @@ module gv_ntt_setup_build
       .owned_o         (stream_owned),
       .startable_o     (stream_startable),
       .outputs_done_o  (outputs_done),
+      .core_lost_o     (core_lost),
       .out_write_o     (out_write),
       .out_addr_o      (out_addr),
       .out_data_o      (out_data),
@@ -348,6 +352,16 @@ module gv_ntt_setup_build
       .core_flush_o    (core_flush_o),
       .core_idle_i     (core_idle_i)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_stall_q <= '0;
+    end else if (!(state_q inside {B_OWN, B_TAIL}) || !stream_owned || out_write) begin
+      core_stall_q <= '0;
+    end else begin
+      core_stall_q <= core_stall_q + 1'b1;
+    end
+  end
 
   // WRITE SIDE
   logic [IDX_BITS-1:0] wr_index_q;

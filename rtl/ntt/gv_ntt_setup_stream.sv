@@ -9,18 +9,19 @@ module gv_ntt_setup_stream
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                  take_i,         // own the core from the next cycle
-    input  logic                  start_i,        // start the owned core
-    input  logic [  LOG_BITS-1:0] log_m_i,
-    input  logic                  inverse_i,
-    input  logic                  push_i,         // one element of s
-    input  logic [FIELD_BITS-1:0] push_data_i,
-    input  logic                  pad_i,          // empty slots until every output is back
-    input  logic                  release_i,      // flush the core, then give it back
-    input  logic                  quiet_i,
-    output logic                  owned_o,
-    output logic                  startable_o,    // owned and idle
-    output logic                  outputs_done_o,
+    input logic take_i,  // own the core from the next cycle
+    input logic start_i,  // start the owned core
+    input logic [LOG_BITS-1:0] log_m_i,
+    input logic inverse_i,
+    input logic push_i,  // one element of s
+    input logic [FIELD_BITS-1:0] push_data_i,
+    input logic pad_i,  // empty slots until every output is back
+    input logic release_i,  // flush the core, then give it back
+    input logic quiet_i,
+    output logic owned_o,
+    output logic startable_o,  // owned and idle
+    output logic outputs_done_o,
+    output logic core_lost_o,  // the fed core went idle, flushed by another master
 
     output logic                       out_write_o,
     output logic [TABLE_ADDR_BITS-1:0] out_addr_o,
@@ -41,7 +42,7 @@ module gv_ntt_setup_stream
 
   `include "gv_assert.svh"
 
-  logic own_q, start_q, flush_q, in_valid_q, in_empty_q, out_valid_q;
+  logic own_q, start_q, flush_q, in_valid_q, in_empty_q, out_valid_q, fed_q;
   logic [1:0] flush_age_q;
   logic [FIELD_BITS-1:0] in_data_q, out_data_q;
   logic [OUT_BITS-1:0] out_index_q, size;
@@ -85,10 +86,13 @@ module gv_ntt_setup_stream
   // INPUT SLOTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q  <= 1'b0;
-      in_empty_q  <= 1'b0;
+      in_valid_q <= 1'b0;
+      in_empty_q <= 1'b0;
       out_valid_q <= 1'b0;
+      fed_q <= 1'b0;
     end else begin
+      if (take_i || release_i) fed_q <= 1'b0;
+      else if (in_valid_q) fed_q <= 1'b1;
       in_valid_q  <= own_q && !release_i && (push_i || (pad_i && !outputs_done_o && !quiet_i));
       in_empty_q  <= !push_i;
       out_valid_q <= own_q && core_out_valid_i && !core_out_empty_i;
@@ -111,6 +115,7 @@ module gv_ntt_setup_stream
   end
 
   assign owned_o = own_q;
+  assign core_lost_o = own_q && fed_q && core_idle_i && !flush_q;
   assign startable_o = own_q && core_idle_i && !flush_q;
   assign out_addr_o = TABLE_ADDR_BITS'(out_index_q);
   assign out_data_o = out_data_q;
