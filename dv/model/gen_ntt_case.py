@@ -43,7 +43,8 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
                                         KIND 0 abort, 1 reset, 2 write VALUE at ADDR as another
                                         master, 3 upset of TARGET with the bit mask VALUE at its
                                         NTH write or product (the word NTH of a table), 4 write
-                                        PASS_TIMEOUT with VALUE; EVENT 0
+                                        PASS_TIMEOUT with VALUE, 5 clear CTRL.ENABLE and set it
+                                        again NTH cycles after the engine is idle; EVENT 0
                                         the job's descriptor read, 1 the first read of its attempt
                                         PASS, 2 the last write response of that attempt, 3 the
                                         release of reset PASS; DELAY cycles after it
@@ -79,7 +80,7 @@ REASON = {"NONE": 0, "BUS_ERROR": 1, "RANGE": 2, "CHECKSUM": 3, "SCALE": 4, "ECC
           "DESC_OVERLAP": 11, "DESC_SHIFT": 12, "DESC_RSVD": 13, "TABLE": 14}
 PASS_CODE = {"single": 0, "A": 1, "B": 2, "C": 3, "D": 4, "E": 5}
 RESP = {"SLVERR": 2, "DECERR": 3}
-ACTIONS = {"abort": 0, "reset": 1, "corrupt": 2, "upset": 3, "timeout": 4}
+ACTIONS = {"abort": 0, "reset": 1, "corrupt": 2, "upset": 3, "timeout": 4, "disable": 5}
 EVENTS = {"desc": 0, "read": 1, "written": 2, "reset": 3}
 RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]
 
@@ -220,7 +221,7 @@ class Case:
         self.head = (self.head + 1) % (1 << self.ring_log2)
         want = {"status": "OK", "reason": "NONE", "pass": 0, "index": 0, "tag": tag, "retries": 0,
                 "passes": 1 if not six_step else 5}
-        noaccess = reason is not None
+        noaccess = reason is not None or job.get("noaccess", False)
 
         if "desc_error" in job:
             slot_addr = DRING_BASE + slot * SLOT_BYTES

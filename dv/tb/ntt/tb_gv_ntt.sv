@@ -28,6 +28,7 @@ module tb_gv_ntt;
   localparam int ACT_CORRUPT = 2;
   localparam int ACT_UPSET = 3;
   localparam int ACT_TIMEOUT = 4;
+  localparam int ACT_DISABLE = 5;
   localparam int EV_DESC = 0;  // descriptor read of the job
   localparam int EV_READ = 1;  // first read of attempt PASS
   localparam int EV_WRITTEN = 2;  // last write response of attempt PASS
@@ -330,7 +331,7 @@ module tb_gv_ntt;
   function automatic int driver_action_due();
     foreach (actions[i])
       if (actions[i].armed && !actions[i].done && actions[i].due <= cycle &&
-          actions[i].kind inside {ACT_ABORT, ACT_RESET, ACT_TIMEOUT})
+          actions[i].kind inside {ACT_ABORT, ACT_RESET, ACT_TIMEOUT, ACT_DISABLE})
         return i;
     return -1;
   endfunction
@@ -340,6 +341,7 @@ module tb_gv_ntt;
   int inflight = 0;
   int inflight_peak = 0;
   bit error_seen[int];
+  int desc_reads = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -360,6 +362,7 @@ module tb_gv_ntt;
         end
         if (u_harness.m_arid == 0) begin
           automatic longint unsigned slot = (addr - dring_base) / DESC_SLOT;
+          desc_reads++;
           if (addr < dring_base || slot >= (1 << ring_log2) || addr % DESC_SLOT != 0)
             mismatch($sformatf("descriptor read at %h outside the ring", addr));
           else if (!job_of_slot.exists(int'(slot)))
@@ -678,6 +681,23 @@ module tb_gv_ntt;
       ACT_TIMEOUT: begin
         $display("NOTE PASS_TIMEOUT %0d at cycle %0d", actions[i].value, cycle);
         reg_write("PASS_TIMEOUT", actions[i].value[31:0]);
+      end
+      ACT_DISABLE: begin
+        int unsigned value, head, new_head;
+        int reads_before;
+        $display("NOTE CTRL.ENABLE cleared at cycle %0d, job %0d attempt %0d", cycle, current_seq,
+                 attempt);
+        reg_write("CTRL", 0);
+        do reg_read("STATUS", value); while ((value & header("STATUS_BUSY")) != 0);
+        reg_read("RING_HEAD", head);
+        reads_before = desc_reads;
+        repeat (actions[i].nth) @(posedge clk);
+        reg_read("RING_HEAD", new_head);
+        if (desc_reads != reads_before || new_head != head)
+          mismatch($sformatf("%0d descriptors fetched and head %0d to %0d with CTRL.ENABLE clear",
+                             desc_reads - reads_before, head, new_head));
+        reg_write("CTRL", header("CTRL_ENABLE"));
+        $display("NOTE CTRL.ENABLE set again at cycle %0d, head %0d", cycle, new_head);
       end
       default: begin
         $display("NOTE reset at cycle %0d, job %0d attempt %0d", cycle, current_seq, attempt);
