@@ -180,9 +180,21 @@ class Case:
         return [int.from_bytes(raw[i:i + 32], "little") for i in range(0, 128, 32)]
 
     # ONE JOB
+    def random_job(self, job):
+        """A valid job of random size, batch, direction and shift, within the case's element budget."""
+        budget = job["random"]
+        n = self.rng.randint(1, min(self.log_max, budget.bit_length() - 1))
+        batch = self.rng.randint(1, max(1, min(budget >> n, (1 << self.log_max) >> n)))
+        drawn = {"n": n, "batch": batch, "inverse": self.rng.random() < 0.5,
+                 "coset": self.rng.random() < 0.5}
+        drawn.update({k: v for k, v in job.items() if k != "random"})
+        return drawn
+
     def job(self, job):
         seq = self.seq
         self.seq += 1
+        if "random" in job:
+            job = self.random_job(job)
         n = job.get("n", 1)
         batch = job.get("batch", 1)
         inverse = bool(job.get("inverse", False))
