@@ -421,6 +421,9 @@ module tb_gv_ntt;
           if (writes_open != 0)
             mismatch($sformatf("job %0d record written with %0d data write bursts unanswered",
                                current_seq, writes_open));
+          if (read_len[1].size() + read_len[2].size() != 0)
+            mismatch($sformatf("job %0d record written with %0d array reads in flight", current_seq,
+                               read_len[1].size() + read_len[2].size()));
           if (addr != cring_base + current_slot * REC_SLOT)
             mismatch($sformatf("job %0d record written at %h, its slot is at %h", current_seq, addr,
                                cring_base + current_slot * REC_SLOT));
