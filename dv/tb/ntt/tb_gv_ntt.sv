@@ -342,6 +342,7 @@ module tb_gv_ntt;
   int inflight_peak = 0;
   bit error_seen[int];
   int desc_reads = 0;
+  longint unsigned read_lo = 0, read_last = 0;  // array that the running attempt reads
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -389,6 +390,11 @@ module tb_gv_ntt;
             mismatch($sformatf("job %0d (%s) reads %h outside its arrays", current_seq,
                                job_name[current_seq], addr));
           if (is_base(current_seq, addr)) begin
+            foreach (region_seq[i])
+              if (region_seq[i] == current_seq && region_lo[i] == addr) begin
+                read_lo   = region_lo[i];
+                read_last = region_last[i];
+              end
             attempt++;
             attempt_beats = 0;
             attempt_written = 1'b0;
@@ -435,6 +441,9 @@ module tb_gv_ntt;
           else if (!in_region(current_seq, addr, last, 1'b1))
             mismatch($sformatf("job %0d (%s) writes %h outside dst and scratch", current_seq,
                                job_name[current_seq], addr));
+          else if (attempt >= 0 && addr <= read_last && last >= read_lo)
+            mismatch($sformatf("job %0d (%s) attempt %0d writes %h in the array it reads", current_seq,
+                               job_name[current_seq], attempt, addr));
         end
       end
       if (u_harness.m_wvalid && u_harness.m_wready && current_seq >= 0 && attempt >= 0)
