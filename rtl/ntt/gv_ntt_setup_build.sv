@@ -147,8 +147,8 @@ module gv_ntt_setup_build
 
   // ISSUE SIDE STATE
   logic [1:0] table_q;
-  logic [BLOCK_BITS-1:0] iss_block_q, iss_m_q;
-  logic [IDX_BITS-1:0] iss_j_q;
+  logic [BLOCK_BITS-1:0] issue_block_q, issue_m_q;
+  logic [IDX_BITS-1:0] issue_j_q;
   logic [IDX_BITS-1:0] rd_index, block_mask;
   logic [BLOCK_BITS-1:0] copy_d_q;
   logic [TABLE_ADDR_BITS-1:0] copy_i_q, copy_addr_q, copy_stride_q;
@@ -160,8 +160,8 @@ module gv_ntt_setup_build
   logic check_ok_q;
   logic [FIELD_BITS-1:0] c_q, restart_base_q;
 
-  assign rd_index   = is_factor ? IDX_BITS'({table_q, iss_j_q[DIGIT_BITS-1:0]}) : iss_j_q;
-  assign block_mask = (IDX_BITS'(1) << iss_m_q) - 1'b1;
+  assign rd_index   = is_factor ? IDX_BITS'({table_q, issue_j_q[DIGIT_BITS-1:0]}) : issue_j_q;
+  assign block_mask = (IDX_BITS'(1) << issue_m_q) - 1'b1;
   assign fail_unit  = is_factor ? table_q : 2'd0;
 
   // POWERS OF THE BASE
@@ -177,32 +177,32 @@ module gv_ntt_setup_build
 
   always_comb begin
     if (is_twiddle) begin
-      root_index = BLOCK_BITS'(SUB_LOG_MAX) - iss_block_q;
-    end else if (iss_block_q >= BLOCK_BITS'(LOG_MAX)) begin
+      root_index = BLOCK_BITS'(SUB_LOG_MAX) - issue_block_q;
+    end else if (issue_block_q >= BLOCK_BITS'(LOG_MAX)) begin
       root_index = '0;
     end else begin
-      root_index = BLOCK_BITS'(LOG_MAX) - iss_block_q;
+      root_index = BLOCK_BITS'(LOG_MAX) - issue_block_q;
     end
   end
 
   assign g_const = ROOT_MONT[root_index];
-  assign g_issue = g_q[iss_block_q[0]];
-  assign g_ready = g_valid_q[iss_block_q[0]] && (g_block_q[iss_block_q[0]] == iss_block_q);
-  assign has_next_block = (iss_m_q + 1'b1 != table_blocks) || (table_q != last_table);
+  assign g_issue = g_q[issue_block_q[0]];
+  assign g_ready = g_valid_q[issue_block_q[0]] && (g_block_q[issue_block_q[0]] == issue_block_q);
+  assign has_next_block = (issue_m_q + 1'b1 != table_blocks) || (table_q != last_table);
 
   // OUTSTANDING WORK
   logic [6:0] reads_q;
-  logic ret_valid_q, ret_corrected_q, ret_lost_q;
-  logic [FIELD_BITS-1:0] ret_data_q;
-  logic dir_valid_q, dir_take;
-  logic [FIELD_BITS-1:0] dir_a_q, dir_b_q;
-  prod_kind_e dir_kind_q;
+  logic back_valid_q, back_corrected_q, back_lost_q;
+  logic [FIELD_BITS-1:0] back_data_q;
+  logic direct_valid_q, direct_take;
+  logic [FIELD_BITS-1:0] direct_a_q, direct_b_q;
+  prod_kind_e direct_kind_q;
   logic prod_idle, prod_waiting, prod_arrival, drained, reads_pending;
   logic fail_now, active, stalled, epoch_step, core_lost;
   logic tbl_re_q, tbl_we_q;
 
-  assign reads_pending = tbl_re_q || (reads_q != '0) || ret_valid_q;
-  assign drained = !reads_pending && !dir_valid_q && prod_idle;
+  assign reads_pending = tbl_re_q || (reads_q != '0) || back_valid_q;
+  assign drained = !reads_pending && !direct_valid_q && prod_idle;
 
   // READ-BACK RESPONSES
   logic resp_mine;
@@ -211,51 +211,51 @@ module gv_ntt_setup_build
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_valid_q <= 1'b0;
-      ret_corrected_q <= 1'b0;
-      ret_lost_q <= 1'b0;
+      back_valid_q <= 1'b0;
+      back_corrected_q <= 1'b0;
+      back_lost_q <= 1'b0;
     end else begin
-      ret_valid_q <= resp_mine;
-      ret_corrected_q <= resp_mine && tbl_rcorrected_i;
-      ret_lost_q <= resp_mine && tbl_rlost_i;
+      back_valid_q <= resp_mine;
+      back_corrected_q <= resp_mine && tbl_rcorrected_i;
+      back_lost_q <= resp_mine && tbl_rlost_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ret_data_q <= tbl_rdata_i;
+    back_data_q <= tbl_rdata_i;
   end
 
   // Replay of the read order, so that every response finds its block and
   // its copy destination without a tag.
-  logic [BLOCK_BITS-1:0] ret_block_q, ret_m_q;
-  logic [IDX_BITS-1:0] ret_j_q;
-  logic [BLOCK_BITS-1:0] ret_d_q;
-  logic [TABLE_ADDR_BITS-1:0] ret_i_q;
-  logic ret_copy_q;
-  logic ret_product, ret_copy_write, ret_block_end;
+  logic [BLOCK_BITS-1:0] back_block_q, back_m_q;
+  logic [IDX_BITS-1:0] back_j_q;
+  logic [BLOCK_BITS-1:0] back_d_q;
+  logic [TABLE_ADDR_BITS-1:0] back_i_q;
+  logic back_copy_q;
+  logic back_product, back_copy_write, back_block_end;
 
-  assign ret_product = ret_valid_q && !ret_copy_q && !ret_lost_q && !quiet_q;
-  assign ret_copy_write = ret_valid_q && ret_copy_q && !ret_lost_q && !quiet_q;
-  assign ret_block_end = (ret_j_q == (IDX_BITS'(1) << ret_m_q) - 1'b1);
+  assign back_product = back_valid_q && !back_copy_q && !back_lost_q && !quiet_q;
+  assign back_copy_write = back_valid_q && back_copy_q && !back_lost_q && !quiet_q;
+  assign back_block_end = (back_j_q == (IDX_BITS'(1) << back_m_q) - 1'b1);
 
   // PRODUCTS
-  logic res_valid, res_equal, res_one;
-  prod_kind_e res_kind;
-  logic [FIELD_BITS-1:0] res_data;
+  logic result_valid, result_equal, result_one;
+  prod_kind_e result_kind;
+  logic [FIELD_BITS-1:0] result_data;
 
   gv_ntt_setup_prod #(
       .FIELD_BITS(FIELD_BITS)
   ) u_prod (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .entry_valid_i   (ret_product),
-      .entry_a_i       (ret_data_q),
-      .entry_b_i       (g_q[ret_block_q[0]]),
-      .direct_valid_i  (dir_valid_q),
-      .direct_a_i      (dir_a_q),
-      .direct_b_i      (dir_b_q),
-      .direct_kind_i   (dir_kind_q),
-      .direct_take_o   (dir_take),
+      .entry_valid_i   (back_product),
+      .entry_a_i       (back_data_q),
+      .entry_b_i       (g_q[back_block_q[0]]),
+      .direct_valid_i  (direct_valid_q),
+      .direct_a_i      (direct_a_q),
+      .direct_b_i      (direct_b_q),
+      .direct_kind_i   (direct_kind_q),
+      .direct_take_o   (direct_take),
       .quiet_i         (quiet_q),
       .epoch_step_i    (epoch_step),
       .idle_o          (prod_idle),
@@ -269,20 +269,20 @@ module gv_ntt_setup_build
       .build_result_a_i(build_result_a_i),
       .build_result_b_i(build_result_b_i),
       .build_tag_i     (build_tag_i),
-      .res_valid_o     (res_valid),
-      .res_kind_o      (res_kind),
-      .res_data_o      (res_data),
-      .res_equal_o     (res_equal),
-      .res_one_o       (res_one)
+      .result_valid_o  (result_valid),
+      .result_kind_o   (result_kind),
+      .result_data_o   (result_data),
+      .result_equal_o  (result_equal),
+      .result_one_o    (result_one)
   );
 
-  logic res_live, res_mismatch, res_entry, res_square, res_scalar;
+  logic result_live, result_mismatch, result_entry, result_square, result_scalar;
 
-  assign res_live = res_valid && !quiet_q;
-  assign res_mismatch = res_live && checked && !res_equal;
-  assign res_entry = res_live && !res_mismatch && (res_kind == PROD_ENTRY);
-  assign res_square = res_live && !res_mismatch && (res_kind == PROD_SQUARE);
-  assign res_scalar = res_live && !res_mismatch && (res_kind == PROD_SCALAR);
+  assign result_live = result_valid && !quiet_q;
+  assign result_mismatch = result_live && checked && !result_equal;
+  assign result_entry = result_live && !result_mismatch && (result_kind == PROD_ENTRY);
+  assign result_square = result_live && !result_mismatch && (result_kind == PROD_SQUARE);
+  assign result_scalar = result_live && !result_mismatch && (result_kind == PROD_SCALAR);
 
   // FAILURES
   // A product that never comes back (the scaling stage was flushed) fails
@@ -294,7 +294,7 @@ module gv_ntt_setup_build
 
   assign active = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});
   assign stalled = (stall_q == '1) || (core_stall_q == '1) || core_lost;
-  assign fail_now = active && (res_mismatch || (ret_valid_q && ret_lost_q) || stalled);
+  assign fail_now = active && (result_mismatch || (back_valid_q && back_lost_q) || stalled);
   assign epoch_step = fail_now || (cancel_i && (state_q != B_IDLE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,8 +328,8 @@ module gv_ntt_setup_build
       .start_i         (stream_start),
       .log_m_i         (cmd_q.log_m),
       .inverse_i       (cmd_q.inverse),
-      .push_i          (res_entry && is_weight),
-      .push_data_i     (res_data),
+      .push_i          (result_entry && is_weight),
+      .push_data_i     (result_data),
       .pad_i           (stream_pad && elems_done),
       .release_i       (stream_release),
       .quiet_i         (quiet_q),
@@ -395,7 +395,7 @@ module gv_ntt_setup_build
 
   always_comb begin
     read_ref = entry_ref;
-    read_ref.addr = TABLE_ADDR_BITS'(iss_j_q);
+    read_ref.addr = TABLE_ADDR_BITS'(issue_j_q);
     if (is_factor) begin
       read_ref.bank = TABLE_BANK_BITS'(cmd_q.group) * TABLE_BANK_BITS'(DIGITS) +
           TABLE_BANK_BITS'(table_q);
@@ -406,17 +406,17 @@ module gv_ntt_setup_build
     if (!rst_ni) begin
       tbl_we_q <= 1'b0;
     end else begin
-      tbl_we_q <= res_entry || ret_copy_write || out_write;
+      tbl_we_q <= result_entry || back_copy_write || out_write;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_entry) begin
+    if (result_entry) begin
       tbl_wref_q  <= entry_ref;
-      tbl_wdata_q <= res_data;
-    end else if (ret_copy_write) begin
-      tbl_wref_q  <= '{table_id: TBL_TWIDDLE, bank: TABLE_BANK_BITS'(ret_d_q), addr: ret_i_q};
-      tbl_wdata_q <= ret_data_q;
+      tbl_wdata_q <= result_data;
+    end else if (back_copy_write) begin
+      tbl_wref_q  <= '{table_id: TBL_TWIDDLE, bank: TABLE_BANK_BITS'(back_d_q), addr: back_i_q};
+      tbl_wdata_q <= back_data_q;
     end else begin
       tbl_wref_q  <= '{table_id: TBL_WEIGHT, bank: TABLE_BANK_BITS'(cmd_q.region), addr: out_addr};
       tbl_wdata_q <= out_data;
@@ -461,7 +461,7 @@ module gv_ntt_setup_build
   end
 
   assign scalar_last = (scalar_done_q + 1'b1 == scalar_count_q);
-  assign stream_take = res_scalar && scalar_last && is_weight;
+  assign stream_take = result_scalar && scalar_last && is_weight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,9 +469,9 @@ module gv_ntt_setup_build
       cmd_q <= '0;
       quiet_q <= 1'b0;
       table_q <= '0;
-      iss_block_q <= '0;
-      iss_m_q <= '0;
-      iss_j_q <= '0;
+      issue_block_q <= '0;
+      issue_m_q <= '0;
+      issue_j_q <= '0;
       copy_d_q <= '0;
       copy_i_q <= '0;
       copy_addr_q <= '0;
@@ -487,19 +487,19 @@ module gv_ntt_setup_build
       g_valid_q <= '0;
       g_block_q <= '0;
       square_block_q <= '0;
-      dir_valid_q <= 1'b0;
-      dir_a_q <= '0;
-      dir_b_q <= '0;
-      dir_kind_q <= PROD_ENTRY;
+      direct_valid_q <= 1'b0;
+      direct_a_q <= '0;
+      direct_b_q <= '0;
+      direct_kind_q <= PROD_ENTRY;
       tbl_re_q <= 1'b0;
       tbl_rref_q <= '0;
       reads_q <= '0;
-      ret_block_q <= '0;
-      ret_m_q <= '0;
-      ret_j_q <= '0;
-      ret_d_q <= '0;
-      ret_i_q <= '0;
-      ret_copy_q <= 1'b0;
+      back_block_q <= '0;
+      back_m_q <= '0;
+      back_j_q <= '0;
+      back_d_q <= '0;
+      back_i_q <= '0;
+      back_copy_q <= 1'b0;
       wr_index_q <= '0;
       settle_q <= '0;
       done_q <= 1'b0;
@@ -512,58 +512,58 @@ module gv_ntt_setup_build
       done_q <= 1'b0;
       miss_q <= 1'b0;
       fault_q <= 1'b0;
-      ecc_corrected_q <= ret_valid_q && ret_corrected_q;
-      ecc_lost_q <= ret_valid_q && ret_lost_q;
+      ecc_corrected_q <= back_valid_q && back_corrected_q;
+      ecc_lost_q <= back_valid_q && back_lost_q;
 
       // outstanding reads
       reads_q <= reads_q + 7'(tbl_re_q) - 7'(resp_mine);
 
       // direct slot
-      if (dir_take) dir_valid_q <= 1'b0;
+      if (direct_take) direct_valid_q <= 1'b0;
 
       // response replay
-      if (ret_valid_q) begin
-        if (ret_copy_q) begin
-          if (ret_i_q == (TABLE_ADDR_BITS'(1) << ret_d_q) - 1'b1) begin
-            ret_i_q <= '0;
-            ret_d_q <= ret_d_q - 1'b1;
+      if (back_valid_q) begin
+        if (back_copy_q) begin
+          if (back_i_q == (TABLE_ADDR_BITS'(1) << back_d_q) - 1'b1) begin
+            back_i_q <= '0;
+            back_d_q <= back_d_q - 1'b1;
           end else begin
-            ret_i_q <= ret_i_q + 1'b1;
+            back_i_q <= back_i_q + 1'b1;
           end
         end else begin
-          if (ret_block_end) begin
-            ret_j_q <= '0;
-            ret_block_q <= ret_block_q + 1'b1;
-            ret_m_q <= (ret_m_q + 1'b1 == table_blocks) ? '0 : ret_m_q + 1'b1;
+          if (back_block_end) begin
+            back_j_q <= '0;
+            back_block_q <= back_block_q + 1'b1;
+            back_m_q <= (back_m_q + 1'b1 == table_blocks) ? '0 : back_m_q + 1'b1;
           end else begin
-            ret_j_q <= ret_j_q + 1'b1;
+            back_j_q <= back_j_q + 1'b1;
           end
         end
       end
 
       // written entries, and the delay before they may be read back
-      if (res_entry) wr_index_q <= wr_index_q + 1'b1;
+      if (result_entry) wr_index_q <= wr_index_q + 1'b1;
       settle_q <= {settle_q[SETTLE_CYCLES-2:0], wr_index_q};
 
       // powers of the base
-      if (res_square) begin
-        g_q[square_block_q[0]] <= res_data;
+      if (result_square) begin
+        g_q[square_block_q[0]] <= result_data;
         g_block_q[square_block_q[0]] <= square_block_q;
         g_valid_q[square_block_q[0]] <= 1'b1;
       end
 
       // short chains
-      if (res_scalar) begin
+      if (result_scalar) begin
         scalar_wait_q <= 1'b0;
         scalar_done_q <= scalar_done_q + 1'b1;
-        check_ok_q <= res_one;
+        check_ok_q <= result_one;
         if (is_factor) begin
-          restart_base_q <= res_data;
-          g_q[0] <= res_data;
+          restart_base_q <= result_data;
+          g_q[0] <= result_data;
           g_block_q[0] <= '0;
           g_valid_q[0] <= 1'b1;
         end else begin
-          c_q <= res_data;
+          c_q <= result_data;
         end
       end
 
@@ -581,13 +581,13 @@ module gv_ntt_setup_build
         // every attempt starts here, at table_q
         B_START: begin
           quiet_q <= 1'b0;
-          iss_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
-          ret_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
-          iss_m_q <= '0;
-          iss_j_q <= '0;
-          ret_m_q <= '0;
-          ret_j_q <= '0;
-          ret_copy_q <= 1'b0;
+          issue_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
+          back_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
+          issue_m_q <= '0;
+          issue_j_q <= '0;
+          back_m_q <= '0;
+          back_j_q <= '0;
+          back_copy_q <= 1'b0;
           wr_index_q <= is_factor ? IDX_BITS'({table_q, 8'h00}) : '0;
           settle_q <= {SETTLE_CYCLES{is_factor ? IDX_BITS'({table_q, 8'h00}) : IDX_BITS'(0)}};
           scalar_done_q <= '0;
@@ -622,15 +622,15 @@ module gv_ntt_setup_build
         end
 
         B_SCALAR: begin
-          if (!scalar_wait_q && !res_scalar && !dir_valid_q &&
+          if (!scalar_wait_q && !result_scalar && !direct_valid_q &&
               (scalar_done_q != scalar_count_q)) begin
-            dir_valid_q <= 1'b1;
-            dir_a_q <= scalar_a;
-            dir_b_q <= scalar_b;
-            dir_kind_q <= PROD_SCALAR;
+            direct_valid_q <= 1'b1;
+            direct_a_q <= scalar_a;
+            direct_b_q <= scalar_b;
+            direct_kind_q <= PROD_SCALAR;
             scalar_wait_q <= 1'b1;
           end
-          if (res_scalar && scalar_last) begin
+          if (result_scalar && scalar_last) begin
             unique case (cmd_q.kind)
               CMD_CHECK: state_q <= B_DONE;
               CMD_WEIGHT: begin
@@ -651,12 +651,12 @@ module gv_ntt_setup_build
         // first entry of a table, once the table before it is written
         B_TABLE: begin
           if (drained) begin
-            dir_valid_q <= 1'b1;
-            dir_a_q <= (table_q == '0) ? c_q : MONT_ONE;
-            dir_b_q <= MONT_ONE;
-            dir_kind_q <= PROD_ENTRY;
-            iss_m_q <= '0;
-            iss_j_q <= '0;
+            direct_valid_q <= 1'b1;
+            direct_a_q <= (table_q == '0) ? c_q : MONT_ONE;
+            direct_b_q <= MONT_ONE;
+            direct_kind_q <= PROD_ENTRY;
+            issue_m_q <= '0;
+            issue_j_q <= '0;
             state_q <= B_BLOCK;
           end
         end
@@ -673,18 +673,18 @@ module gv_ntt_setup_build
         // one free read slot per block, for the square of the next base power
         B_BLOCK: begin
           if (!chained) begin
-            g_q[iss_block_q[0]] <= g_const;
-            g_block_q[iss_block_q[0]] <= iss_block_q;
-            g_valid_q[iss_block_q[0]] <= 1'b1;
+            g_q[issue_block_q[0]] <= g_const;
+            g_block_q[issue_block_q[0]] <= issue_block_q;
+            g_valid_q[issue_block_q[0]] <= 1'b1;
             state_q <= B_READ;
-          end else if (g_ready && !dir_valid_q) begin
-            if (iss_m_q == '0) restart_base_q <= g_issue;
+          end else if (g_ready && !direct_valid_q) begin
+            if (issue_m_q == '0) restart_base_q <= g_issue;
             if (has_next_block) begin
-              dir_valid_q <= 1'b1;
-              dir_a_q <= g_issue;
-              dir_b_q <= g_issue;
-              dir_kind_q <= PROD_SQUARE;
-              square_block_q <= iss_block_q + 1'b1;
+              direct_valid_q <= 1'b1;
+              direct_a_q <= g_issue;
+              direct_b_q <= g_issue;
+              direct_kind_q <= PROD_SQUARE;
+              square_block_q <= issue_block_q + 1'b1;
             end
             state_q <= B_READ;
           end
@@ -694,19 +694,19 @@ module gv_ntt_setup_build
           if (rd_index < settle_q[SETTLE_CYCLES-1]) begin
             tbl_re_q   <= 1'b1;
             tbl_rref_q <= read_ref;
-            if (iss_j_q == block_mask) begin
-              iss_j_q <= '0;
-              iss_block_q <= iss_block_q + 1'b1;
-              if (iss_m_q + 1'b1 != table_blocks) begin
-                iss_m_q <= iss_m_q + 1'b1;
-                state_q <= B_BLOCK;
+            if (issue_j_q == block_mask) begin
+              issue_j_q <= '0;
+              issue_block_q <= issue_block_q + 1'b1;
+              if (issue_m_q + 1'b1 != table_blocks) begin
+                issue_m_q <= issue_m_q + 1'b1;
+                state_q   <= B_BLOCK;
               end else if (table_q != last_table) begin
                 state_q <= B_NEXT;
               end else begin
                 state_q <= B_TAIL;
               end
             end else begin
-              iss_j_q <= iss_j_q + 1'b1;
+              issue_j_q <= issue_j_q + 1'b1;
             end
           end
         end
@@ -715,9 +715,9 @@ module gv_ntt_setup_build
           if (drained) begin
             unique case (cmd_q.kind)
               CMD_TWIDDLE: begin
-                ret_copy_q <= 1'b1;
-                ret_d_q <= BLOCK_BITS'(TOP_STAGE - 1);
-                ret_i_q <= '0;
+                back_copy_q <= 1'b1;
+                back_d_q <= BLOCK_BITS'(TOP_STAGE - 1);
+                back_i_q <= '0;
                 copy_d_q <= BLOCK_BITS'(TOP_STAGE - 1);
                 copy_i_q <= '0;
                 copy_addr_q <= '0;
@@ -766,7 +766,7 @@ module gv_ntt_setup_build
         end
 
         B_FAIL, B_CANCEL: begin
-          dir_valid_q <= 1'b0;
+          direct_valid_q <= 1'b0;
           if (!stream_owned && drained) begin
             if (state_q == B_CANCEL) begin
               state_q <= B_IDLE;
@@ -787,13 +787,13 @@ module gv_ntt_setup_build
       // table. A cancel stops the command.
       if (fail_now) begin
         quiet_q <= 1'b1;
-        dir_valid_q <= 1'b0;
-        miss_q <= res_mismatch && is_factor;
+        direct_valid_q <= 1'b0;
+        miss_q <= result_mismatch && is_factor;
         state_q <= B_FAIL;
       end
       if (cancel_i && (state_q != B_IDLE)) begin
         quiet_q <= 1'b1;
-        dir_valid_q <= 1'b0;
+        direct_valid_q <= 1'b0;
         done_q <= 1'b0;
         state_q <= B_CANCEL;
       end
@@ -814,13 +814,13 @@ module gv_ntt_setup_build
   `GV_ASSERT(build_reads_bounded, reads_q < 7'd64)
   `GV_ASSERT(
       build_power_of_block,
-      ret_product |-> g_valid_q[ret_block_q[0]] && (g_block_q[ret_block_q[0]] == ret_block_q))
-  `GV_ASSERT(build_one_write_source, $onehot0({res_entry, ret_copy_write, out_write}))
+      back_product |-> g_valid_q[back_block_q[0]] && (g_block_q[back_block_q[0]] == back_block_q))
+  `GV_ASSERT(build_one_write_source, $onehot0({result_entry, back_copy_write, out_write}))
   `GV_ASSERT(
       build_entry_in_range,
-      res_entry && !is_factor |-> (wr_index_q < (is_twiddle ? IDX_BITS'(1 << TOP_STAGE) : IDX_BITS'(weight_size))))
+      result_entry && !is_factor |-> (wr_index_q < (is_twiddle ? IDX_BITS'(1 << TOP_STAGE) : IDX_BITS'(weight_size))))
   `GV_ASSERT(build_factor_in_range,
-             res_entry && is_factor |-> (wr_index_q[DIGIT_BITS+:2] <= last_table))
+             result_entry && is_factor |-> (wr_index_q[DIGIT_BITS+:2] <= last_table))
   `GV_ASSERT(build_quiet_idle, (state_q == B_IDLE) |-> !tbl_re_o && !tbl_we_o && !build_valid_o)
   `GV_ASSERT(build_weight_size, is_weight && (state_q == B_SCALAR) |-> (cmd_q.log_m != '0))
   `GV_ASSERT(build_size_range, (state_q == B_START) |-> (int'(log_n_i) <= LOG_MAX))

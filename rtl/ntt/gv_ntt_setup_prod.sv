@@ -34,11 +34,11 @@ module gv_ntt_setup_prod
     input  logic [           7:0] build_tag_i,
 
     // RESULT
-    output logic                        res_valid_o,
-    output prod_kind_e                  res_kind_o,
-    output logic       [FIELD_BITS-1:0] res_data_o,   // copy a
-    output logic                        res_equal_o,  // both copies agree
-    output logic                        res_one_o     // copy a is the plain integer one
+    output logic                        result_valid_o,
+    output prod_kind_e                  result_kind_o,
+    output logic       [FIELD_BITS-1:0] result_data_o,   // copy a
+    output logic                        result_equal_o,  // both copies agree
+    output logic                        result_one_o     // copy a is the plain integer one
 );
 
   `include "gv_assert.svh"
@@ -100,30 +100,30 @@ module gv_ntt_setup_prod
   assign build_tag_o = {epoch_q, build_kind_q};
 
   // RESULTS
-  logic res1_valid_q, res2_valid_q, res3_valid_q;
-  prod_kind_e res1_kind_q, res2_kind_q, res3_kind_q;
-  logic [FIELD_BITS-1:0] res1_a_q, res1_b_q, res2_a_q, res3_a_q;
+  logic result1_valid_q, result2_valid_q, result3_valid_q;
+  prod_kind_e result1_kind_q, result2_kind_q, result3_kind_q;
+  logic [FIELD_BITS-1:0] result1_a_q, result1_b_q, result2_a_q, result3_a_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res1_valid_q <= 1'b0;
-      res2_valid_q <= 1'b0;
-      res3_valid_q <= 1'b0;
+      result1_valid_q <= 1'b0;
+      result2_valid_q <= 1'b0;
+      result3_valid_q <= 1'b0;
     end else begin
-      res1_valid_q <= arrival && !epoch_step_i;
-      res2_valid_q <= res1_valid_q && !epoch_step_i;
-      res3_valid_q <= res2_valid_q && !epoch_step_i;
+      result1_valid_q <= arrival && !epoch_step_i;
+      result2_valid_q <= result1_valid_q && !epoch_step_i;
+      result3_valid_q <= result2_valid_q && !epoch_step_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    res1_a_q <= build_result_a_i;
-    res1_b_q <= build_result_b_i;
-    res1_kind_q <= prod_kind_e'(build_tag_i[1:0]);
-    res2_a_q <= res1_a_q;
-    res2_kind_q <= res1_kind_q;
-    res3_a_q <= res2_a_q;
-    res3_kind_q <= res2_kind_q;
+    result1_a_q <= build_result_a_i;
+    result1_b_q <= build_result_b_i;
+    result1_kind_q <= prod_kind_e'(build_tag_i[1:0]);
+    result2_a_q <= result1_a_q;
+    result2_kind_q <= result1_kind_q;
+    result3_a_q <= result2_a_q;
+    result3_kind_q <= result2_kind_q;
   end
 
   gv_ntt_setup_equal #(
@@ -131,9 +131,9 @@ module gv_ntt_setup_prod
   ) u_copies_equal (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (res1_a_q),
-      .b_i    (res1_b_q),
-      .equal_o(res_equal_o)
+      .a_i    (result1_a_q),
+      .b_i    (result1_b_q),
+      .equal_o(result_equal_o)
   );
 
   gv_ntt_setup_equal #(
@@ -141,16 +141,16 @@ module gv_ntt_setup_prod
   ) u_one_equal (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (res1_a_q),
+      .a_i    (result1_a_q),
       .b_i    (PLAIN_ONE),
-      .equal_o(res_one_o)
+      .equal_o(result_one_o)
   );
 
-  assign res_valid_o = res3_valid_q;
-  assign res_kind_o = res3_kind_q;
-  assign res_data_o = res3_a_q;
-  assign idle_o = !build_valid_q && (outstanding_q == '0) && !res1_valid_q && !res2_valid_q &&
-      !res3_valid_q;
+  assign result_valid_o = result3_valid_q;
+  assign result_kind_o = result3_kind_q;
+  assign result_data_o = result3_a_q;
+  assign idle_o = !build_valid_q && (outstanding_q == '0) && !result1_valid_q && !result2_valid_q &&
+      !result3_valid_q;
   assign waiting_o = build_valid_q || (outstanding_q != '0);
   assign arrival_o = arrival;
 
