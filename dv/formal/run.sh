@@ -5,14 +5,14 @@ set -uo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="$root/build/formal"
 # Each job is a .sby file and one of its tasks, or the file alone where it has none.
-jobs=(gv_sched.sby:bmc_narrow gv_secded.sby gv_sched.sby:bmc_fair gv_sched.sby:cover gv_sched.sby:bmc)
+jobs=(gv_sched.sby:bmc_narrow gv_secded.sby:check gv_sched.sby:bmc_fair gv_sched.sby:cover gv_sched.sby:bmc)
 seeds=(1 2 3 4)
 twins=1
 
 while [ $# -gt 0 ]; do
   case "$1" in
     --build) build="$2"; shift ;;
-    --prove) jobs+=(gv_sched.sby:prove) ;;
+    --prove) jobs+=(gv_sched.sby:prove gv_secded.sby:induction) ;;
     --twins-only) jobs=() ;;
     --proofs-only) twins=0 ;;
     *) echo "usage: $0 [--build DIR] [--prove] [--twins-only] [--proofs-only]" >&2; exit 2 ;;
