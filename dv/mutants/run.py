@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import json
 import pathlib
 import re
 import shutil
@@ -194,7 +195,8 @@ def apply_mutant(copy, row, number):
 
 
 def builds(copy, log):
-    cmd = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include",
+    # Optimizations are off, since they take a third of the time and decide nothing about elaboration.
+    cmd = ["verilator", "--lint-only", "-O0", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include",
            "-F", FILELIST, "--top-module", "gv_msm"]
     with log.open("w") as handle:
         return subprocess.run(cmd, cwd=copy, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
@@ -241,20 +243,9 @@ def check_mutant(row, number, source, work, timeout):
     return row, "SURVIVED", ", ".join(row["cases"]), time.time() - start
 
 
-def check_baseline(source, work, cases, timeout, jobs):
-    """Every killing case must pass on the unmutated copy, or a kill means nothing."""
-    copy = work / "baseline" / "repo"
-    make_copy(source, copy)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_case, copy, case, work / "baseline" / "tests", timeout): case
-                   for case in sorted(cases)}
-        failures = []
-        for future in concurrent.futures.as_completed(futures):
-            state, detail = future.result()
-            print(f"baseline {state:8} {futures[future]} {detail}".rstrip(), flush=True)
-            if state != "PASS":
-                failures.append(futures[future])
-    return failures
+def case_cost(source, case):
+    path = source / "dv" / "tests" / "cases" / f"{case}.json"
+    return json.loads(path.read_text()).get("cost", 1) if path.exists() else 1
 
 
 def write_lines(source, rows, numbers):
@@ -337,23 +328,44 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     start = time.time()
 
-    cases = {case for row in rows for case in row["cases"]}
-    failures = check_baseline(source, work, cases, args.timeout, args.jobs)
-    if failures:
-        print(f"baseline fails {', '.join(sorted(failures))}, so no kill can be judged")
-        return 1
+    # Every killing case must pass on the unmutated copy, or a kill means nothing. The
+    # mutants run beside the baseline, and no result counts until it has passed.
+    cases = sorted({case for row in rows for case in row["cases"]})
+    baseline = work / "baseline" / "repo"
+    make_copy(source, baseline)
+    tasks = [(case_cost(source, case), "baseline", case) for case in cases]
+    tasks += [(max(case_cost(source, case) for case in row["cases"]), "mutant", row) for row in rows]
+    tasks.sort(key=lambda task: -task[0])
 
     # Waived mutants run too, so that a waiver whose mutant is now killed shows up
     results = []
+    failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(check_mutant, row, numbers[row["id"]], source, work, args.timeout) for row in rows]
+        futures = {}
+        for _, kind, item in tasks:
+            if kind == "baseline":
+                future = pool.submit(run_case, baseline, item, work / "baseline" / "tests", args.timeout)
+            else:
+                future = pool.submit(check_mutant, item, numbers[item["id"]], source, work, args.timeout)
+            futures[future] = (kind, item)
         for future in concurrent.futures.as_completed(futures):
+            kind, item = futures[future]
+            if kind == "baseline":
+                state, detail = future.result()
+                print(f"baseline {state:8} {item} {detail}".rstrip(), flush=True)
+                if state != "PASS":
+                    failures.append(item)
+                continue
             row, state, detail, seconds = future.result()
             if row["waiver"] != "" and state == "SURVIVED":
                 state, detail = "WAIVED", row["waiver"]
             results.append((row, state))
             place = f"{row['file']}:{numbers[row['id']]}"
             print(f"{row['id']:4} {state:11} {place} ({seconds:.0f} s) {detail}", flush=True)
+
+    if failures:
+        print(f"baseline fails {', '.join(sorted(failures))}, so no kill can be judged")
+        return 1
 
     killed = sum(1 for _, state in results if state == "KILLED")
     waived = sorted(row["id"] for row, state in results if state == "WAIVED")
