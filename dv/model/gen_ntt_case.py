@@ -7,8 +7,10 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
   cfg FE SUB_LOG_MAX                    build, checked against the compiled top
   watchdog CYCLES                       cycle limit of the whole run
   mem LATENCY STALL_PERCENT REORDER SEED
-  rderr LO HI RESP                      read beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR)
-  wrerr LO HI RESP                      write beats in [LO, HI) answer RESP and are not stored
+  rderr LO HI RESP                      read beats in [LO, HI) answer RESP (1 EXOKAY, 2 SLVERR,
+                                        3 DECERR)
+  wrerr LO HI RESP                      write beats in [LO, HI) answer RESP, and are not stored
+                                        unless RESP is EXOKAY
   stall ADDR NTH CYCLES                 read NTH (from 1) of the burst at ADDR is held CYCLES more
   timeout VALUE                         PASS_TIMEOUT written before every phase
   rings DRING CRING                     ring bases of the phases that follow
@@ -79,7 +81,7 @@ REASON = {"NONE": 0, "BUS_ERROR": 1, "RANGE": 2, "CHECKSUM": 3, "SCALE": 4, "ECC
           "ELEMENT_SUM": 6, "TIMEOUT": 7, "DESC_SIZE": 8, "DESC_ALIGN": 9, "DESC_SPACE": 10,
           "DESC_OVERLAP": 11, "DESC_SHIFT": 12, "DESC_RSVD": 13, "TABLE": 14}
 PASS_CODE = {"single": 0, "A": 1, "B": 2, "C": 3, "D": 4, "E": 5}
-RESP = {"SLVERR": 2, "DECERR": 3}
+RESP = {"EXOKAY": 1, "SLVERR": 2, "DECERR": 3}
 ACTIONS = {"abort": 0, "reset": 1, "corrupt": 2, "upset": 3, "timeout": 4, "disable": 5}
 EVENTS = {"desc": 0, "read": 1, "written": 2, "reset": 3}
 RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]
@@ -309,13 +311,15 @@ class Case:
             lo = bases[error["array"]] + error["index"] * ELEM_BYTES
             hi = lo + error.get("count", 1) * ELEM_BYTES
             self.emit("rderr", f"{lo:x}", f"{hi:x}", RESP[error.get("resp", "SLVERR")])
-            read_bad[error["array"]].update(range(error["index"], error["index"] + error.get("count", 1)))
+            if error.get("resp") != "EXOKAY":
+                read_bad[error["array"]].update(range(error["index"], error["index"] + error.get("count", 1)))
         write_bad = {"dst": set(), "scratch": set()}
         for error in job.get("write_error", []):
             lo = bases[error["array"]] + error["index"] * ELEM_BYTES
             hi = lo + error.get("count", 1) * ELEM_BYTES
             self.emit("wrerr", f"{lo:x}", f"{hi:x}", RESP[error.get("resp", "SLVERR")])
-            write_bad[error["array"]].update(range(error["index"], error["index"] + error.get("count", 1)))
+            if error.get("resp") != "EXOKAY":
+                write_bad[error["array"]].update(range(error["index"], error["index"] + error.get("count", 1)))
         corrupt = {}
         for action in job.get("actions", []):
             if action["kind"] == "corrupt":

@@ -296,8 +296,8 @@ module tb_ntt_harness
           if (m_wlast != (writes[0].beat == writes[0].len))
             protocol_error($sformatf("WLAST %0d on beat %0d of %0d", m_wlast, writes[0].beat,
                                      writes[0].len + 1));
-          if (write_resp_at(addr) == RESP_OKAY) u_mem.write_beat(addr, m_wdata);
-          else writes[0].resp = write_resp_at(addr);
+          if (!write_resp_at(addr)[1]) u_mem.write_beat(addr, m_wdata);
+          if (write_resp_at(addr) != RESP_OKAY) writes[0].resp = write_resp_at(addr);
           writes[0].beat++;
           if (writes[0].beat > writes[0].len) begin
             writes[0].due = cycle + B_LATENCY;
