@@ -18,7 +18,7 @@ TOP_BUILDS := gv_msm gv_msm_f96
 all: lint test elab
 
 # LINT
-lint: curves-check ntt-fields-check lint-verilator lint-slang
+lint: curves-check lint-verilator lint-slang lint-ntt
 
 curves-check:
 	$(PYTHON) dv/model/gen_curves.py --check
@@ -34,8 +34,7 @@ lint-slang:
 	slang -q $(LINT_INC) -F $(RTL_F) --top gv_msm
 	slang -q $(LINT_INC) -F $(RTL_F) syn/gv_msm_f96.sv --top gv_msm_f96
 
-lint-ntt:
-	$(PYTHON) dv/model/gen_ntt_fields.py --check
+lint-ntt: ntt-fields-check
 	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(NTT_F) --top-module gv_ntt
 	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(NTT_F) syn/gv_ntt_f64.sv --top-module gv_ntt_f64
 	slang -q $(LINT_INC) -F $(NTT_F) --top gv_ntt
@@ -46,6 +45,7 @@ test:
 	$(PYTHON) -m pytest -q dv/model
 	$(PYTHON) dv/run_tests.py --suite ci --jobs $(JOBS) --out $(BUILD)/tests
 	$(PYTHON) dv/upsets.py --trials 20 --jobs $(JOBS) --out $(BUILD)/upsets20
+	$(PYTHON) dv/run_tests.py --suite ntt --jobs $(JOBS) --out $(BUILD)/tests_ntt
 
 upsets:
 	$(PYTHON) dv/upsets.py --trials 1000 --jobs $(JOBS) --out $(BUILD)/upsets
@@ -60,7 +60,7 @@ sweep-ntt:
 	$(PYTHON) dv/run_tests.py --suite ntt-sweep --jobs $(JOBS) --out $(BUILD)/sweep_ntt
 
 # SYNTHESIS CHECKS
-elab:
+elab: elab-ntt
 	$(call ELAB_CHECK,gv_msm,$(RTL_F),)
 	$(call ELAB_CHECK,gv_msm_f96,$(RTL_F),syn/gv_msm_f96.sv)
 
