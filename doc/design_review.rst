@@ -260,3 +260,161 @@ built.
      - blocker
      - Every unit is flushed before a retry, as on a stop.
      - retry_adder_context (the next job must match the model)
+
+NTT engine
+----------
+
+The plan of the NTT engine had the same review before its design work,
+again by reviewers who had only the requirements and the plan. They worked
+cases in ordinary operation, at the limits, through errors and changes of
+mode, and against the budgets. NR1 to NR10 are their findings, and each fix
+was made in the plan before the RTL was written. The covering cases are
+those in ``dv/tests/cases`` as they stand, top-level cases ``ntt_*`` and the
+core's own testbench ``unit_ntt_core_*``. The table does not record their
+results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - NR1
+     - An inverse transform of n = 1 with input (3, 5). The inverse takes
+       ``w^(-i)`` as ``-w^(2^d - i)``, which at i = 0 needs entry ``2^d`` of
+       a stage table that has only ``2^d`` entries. The index wraps to entry
+       0, the core returns (4, 1) instead of (4, p - 1), both attempts fail
+       the checksum, and every inverse job ends as a permanent fault.
+     - blocker
+     - At i = 0 the factor is one in both directions, and the core keeps
+       ``a - b`` without swapping the operands.
+     - ntt_n1_inverse (input 3 and 5), ntt_default_small (the same input at
+       255 bits, n = 3 and n = 12 inverse), ntt_inverse_sizes (n = 3 and
+       6), ntt_inverse_n12, ntt_log_max_inverse, ntt_default_split_inverse
+       (n = 13 at the default build), and the core testbench in both
+       directions at every size (unit_ntt_core_f255_s12 and
+       unit_ntt_core_f64_s6, the other builds in ``make sweep``)
+   * - NR2
+     - Two descriptors posted back to back. Read in 64-byte slots as in
+       gv_msm, job 0 lacks its shift_inv and is refused, and job 1 is the
+       second half of descriptor 0.
+     - blocker
+     - Both rings have 128-byte slots, and a descriptor is fetched as one
+       burst of four beats.
+     - ntt_ring_wrap (nine jobs through a ring of four, one of them
+       refused), ntt_back_to_back, ntt_random_jobs, ntt_desc_refusals
+   * - NR3
+     - One product upset while setup fills the h table leaves h^5 wrong
+       with valid check bits. Both scaling copies read that word, the
+       checksum takes x after scaling, and the job returns a wrong result
+       as good. The w tables live on, so one upset in their build would
+       spoil every later six-step job. About 14 of 500 product upsets
+       would escape in the campaign.
+     - blocker
+     - Every factor entry is made by both scaling copies and written only
+       when they agree. A table is invalid from the start of its build,
+       and a second failed attempt of the same table is a permanent fault
+       with reason TABLE. The campaign is to inject into setup's products
+       as well.
+     - ntt_upset_setup (product upsets in the builds of the stage twiddles
+       and the w tables after reset, of the h and h^-1 tables, of the
+       weights, and in the core while the weights stream). No NTT upset
+       campaign exists yet.
+   * - NR4
+     - n = 16 with src = 2^64 - 2^20 and dst = 0. Nothing refused an array
+       that runs past 2^64, and a 64-bit overlap compare misses the wrap,
+       so pass A overwrites 25,600 source elements before reading them. The
+       element sums still agree, and the transform of a scrambled input is
+       returned as good.
+     - major
+     - A descriptor with an array whose base plus length exceeds 2^64 is
+       refused with DESC_SPACE, an array may end exactly at 2^64, and the
+       overlap compares are 65 bits wide.
+     - ntt_space_end (arrays that end at 2^64 and arrays that cross it,
+       an unused scratch that crosses it, and n = 12 at SUB_LOG_MAX 6 with
+       src ending at 2^64 and dst at 0)
+   * - NR5
+     - The write buffer lay after every check and had no code. An upset
+       there reaches memory, the later passes compute consistently on the
+       bad element, and the result is reported as good.
+     - major
+     - The write buffer is a SEC-DED RAM from the store's input to the W
+       channel, and an uncorrectable word fails the pass.
+     - ntt_upset_rams (a write buffer word flipped). No NTT upset campaign
+       exists yet. The store's input register ahead of the encoder has no
+       code, as the architecture notes state.
+   * - NR6
+     - Room is reserved at admission for the 550 to 700 cycles of
+       fixed-latency path. A write buffer of 64 entries caps admission near
+       0.1 elements per cycle, against targets of 0.6.
+     - major
+     - The write buffer holds 1,024 elements, which covers 0.75 elements
+       per cycle over that latency plus two bursts.
+     - ntt_rate_forward_2_16, ntt_rate_batch_inverse
+   * - NR7
+     - At the default build, factor tables of two digits would take 24,576
+       words for the three bases, and the on-chip memory would reach about
+       13 Mbit against a budget of 8 Mbit.
+     - major
+     - Exponents have three 8-bit digits, each base has three tables of
+       256 entries, and a factor takes two products. Every array has its
+       size in the architecture notes, 22,696 words or about 6.5 Mbit in
+       all.
+     - No synthesis report of the NTT engine exists yet. The sizes in the
+       architecture notes were counted from the RTL's parameters.
+   * - NR8
+     - n = 13 at SUB_LOG_MAX 7 with elements 16 and 960 at or above p.
+       Element 960 lies in the first tile of pass A and 16 in the second,
+       so the index reported would depend on latency and reordering, and
+       the model could not predict it.
+     - major
+     - The index is that of the first bad element in the first pass's
+       read order, which the interface specification gives tile by tile.
+       The fetch admits elements in that order and stops at the bad one,
+       so every earlier element has been checked first.
+     - ntt_bad_tiles (n = 12 with elements 16 and 960, and n = 10 inverse
+       with three bad elements, at SUB_LOG_MAX 6), ntt_sweep_f96_s7 (the
+       case itself, in ``make sweep``), both with the memory model
+       reordering across IDs, and the fetch's read-order assertion
+   * - NR9
+     - In pass B a burst of dst answers SLVERR on every read, or another
+       master wrote a value at or above p into it. The retry reads the
+       same array and fails again, and a healthy block reports a permanent
+       fault.
+     - major
+     - A bus or range error in dst or scratch ends the job with
+       BUFFER_ERROR, its reason, the pass and the index, and no retry.
+       Permanent faults are kept for failures of the block's own checks.
+     - ntt_bus_error_later_pass (DECERR on dst in pass B, SLVERR on scratch
+       in pass C), ntt_range_later_pass (p written into dst after pass A,
+       bit FIELD_BITS set in scratch after pass B)
+   * - NR10
+     - Targets measured from a cold start. A new weights table of 4,096
+       entries costs about 12,300 slots, which takes the batch of 16
+       inverse 2^12 transforms down to about 0.585 elements per cycle.
+     - minor
+     - Rates and latency are measured on the second of two identical jobs,
+       and the setup time after reset and after a change of size,
+       direction or shift is reported beside them.
+     - ntt_rate_forward_2_16, ntt_rate_batch_inverse and ntt_rate_latency
+       (the second of two identical jobs, PERF_SETUP printed after every
+       job), ntt_back_to_back. The README does not give the setup times
+       yet.
+
+The reviewers also recomputed figures of the plan that hold:
+
+- the six-step index map and the twiddle placement in both directions,
+  with and without coset, against a direct transform at n = 7 to 9
+- the checksum identity at every scaling point, because the weights are the
+  transform of the weight vector without scaling
+- the alternation of dst and scratch between passes, and the input array
+  of every retry
+- the barrier between the writes of one pass and the reads of the next
+- the stage tables under bypass
+- about 0.74 elements per cycle for the 2^16 job, 0.66 to 0.68 for the
+  batch, and about 16,700 cycles for the warm 2^12 job against its limit
+  of 18,384
+- about 10.5 reads of 512 bytes needed in flight, against the 16 provided
