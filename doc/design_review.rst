@@ -353,7 +353,8 @@ results.
      - major
      - The write buffer holds 1,024 elements, which covers 0.75 elements
        per cycle over that latency plus two bursts.
-     - ntt_rate_forward_2_16, ntt_rate_batch_inverse
+     - ntt_rate_forward_2_16 (in the ntt-rate suite, which no make target
+       runs yet), ntt_rate_batch_inverse
    * - NR7
      - At the default build, factor tables of two digits would take 24,576
        words for the three bases, and the on-chip memory would reach about
@@ -401,7 +402,7 @@ results.
        direction or shift is reported beside them.
      - ntt_rate_forward_2_16, ntt_rate_batch_inverse and ntt_rate_latency
        (the second of two identical jobs, PERF_SETUP printed after every
-       job), ntt_back_to_back. The README does not give the setup times
+       job), ntt_back_to_back. The first of these is in the ntt-rate suite. The README does not give the setup times
        yet.
 
 The reviewers also recomputed figures of the plan that hold:
