@@ -353,8 +353,8 @@ results.
      - major
      - The write buffer holds 1,024 elements, which covers 0.75 elements
        per cycle over that latency plus two bursts.
-     - ntt_rate_forward_2_16 (in the ntt-rate suite, which no make target
-       runs yet), ntt_rate_batch_inverse
+     - ntt_rate_forward_2_16 (in the ntt-rate suite),
+       ntt_rate_batch_inverse
    * - NR7
      - At the default build, factor tables of two digits would take 24,576
        words for the three bases, and the on-chip memory would reach about
