@@ -27,6 +27,16 @@
     $display("UPSET job=%0d attempt=%0d cycle=%0d %s", current_seq, attempt, cycle, what);
   endfunction
 
+  // An upset whose job ends before its N-th write or product has missed, and is reported, so
+  // that it never lands in a later job.
+  function automatic bit upset_missed(input int i);
+    if (current_seq == actions[i].seq) return 1'b0;
+    mismatch($sformatf("upset %0d of job %0d met too few writes or products before the job ended",
+                       i, actions[i].seq));
+    actions[i].done = 1'b1;
+    return 1'b1;
+  endfunction
+
   // A forced product can leave the field's range, which the design's own assertions refuse, so
   // they are held off until the next descriptor read.
   always @(posedge clk)
@@ -47,7 +57,7 @@
     int slot; \
     forever begin \
       @(negedge clk); \
-      if (!rst_n) return; \
+      if (!rst_n || upset_missed(i)) return; \
       if (PATH.we_i) begin \
         seen++; \
         if (seen >= actions[i].nth) begin \
@@ -89,7 +99,7 @@
     logic [FE-1:0] value; \
     forever begin \
       @(negedge clk); \
-      if (!rst_n) return; \
+      if (!rst_n || upset_missed(i)) return; \
       if (PATH.out_valid_o) begin \
         seen++; \
         if (seen >= actions[i].nth) break; \
