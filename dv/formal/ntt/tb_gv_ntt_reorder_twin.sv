@@ -2,7 +2,7 @@ module tb_gv_ntt_reorder_twin;
   import gv_ntt_pkg::*;
 
   localparam int FIELD_BITS = 64;
-  localparam int SUB_LOG_MAX = 4;
+  localparam int SUB_LOG_MAX = 6;  // the layout build
   localparam int M_MAX = 1 << SUB_LOG_MAX;
   localparam int COUNT_BITS = 12;
   localparam int TAG_BITS = COUNT_BITS + 1;
@@ -131,7 +131,7 @@ module tb_gv_ntt_reorder_twin;
 
   initial begin
     int passes;
-    if (!$value$plusargs("passes=%d", passes)) passes = 300;
+    if (!$value$plusargs("passes=%d", passes)) passes = 1000;
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

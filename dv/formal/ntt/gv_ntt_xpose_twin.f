@@ -1,0 +1,11 @@
++incdir+../../../rtl/include
+../../../rtl/gv_pkg.sv
+../../../rtl/lib/gv_secded_pkg.sv
+../../../rtl/ntt/gv_ntt_pkg.sv
+../../../rtl/lib/gv_secded_enc.sv
+../../../rtl/lib/gv_secded_dec.sv
+../../../rtl/lib/gv_ram_1r1w.sv
+../../../rtl/lib/gv_ecc_ram.sv
+../../../rtl/ntt/gv_ntt_xpose.sv
+gv_ntt_xpose_formal.sv
+tb_gv_ntt_xpose_twin.sv
