@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# Runs the scheduler's and the SEC-DED decoder's proofs side by side, then the simulation twins; fails unless all pass.
+# Runs the proofs of the scheduler, the SEC-DED decoder and the NTT reorder and transposer side by side, then the simulation twins; fails unless all pass.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="$root/build/formal"
 # Each job is a .sby file and one of its tasks, or the file alone where it has none.
 jobs=(gv_sched.sby:bmc_narrow gv_secded.sby:check gv_sched.sby:bmc_fair gv_sched.sby:cover gv_sched.sby:bmc)
+jobs+=(ntt/gv_ntt_reorder.sby:bmc ntt/gv_ntt_reorder.sby:bmc_flush ntt/gv_ntt_reorder.sby:cover
+       ntt/gv_ntt_xpose.sby:bmc ntt/gv_ntt_xpose.sby:bmc_flush ntt/gv_ntt_xpose.sby:bmc_square ntt/gv_ntt_xpose.sby:cover)
 seeds=(1 2 3 4)
 twins=1
 
@@ -19,7 +21,7 @@ while [ $# -gt 0 ]; do
   esac
   shift
 done
-mkdir -p "$build"
+mkdir -p "$build" "$build/ntt"
 build="$(cd "$build" && pwd)"
 failures=0
 
@@ -89,6 +91,12 @@ done
 if [ "$twins" -eq 1 ]; then
   run_twin secded "$build/sim_secded.log" --build "$build/sim_secded" --top tb_gv_secded_formal \
     --seed 1 -f dv/formal/gv_secded_formal.f
+  for seed in 1 2; do
+    run_twin "ntt reorder seed $seed" "$build/ntt/sim_reorder_$seed.log" --build "$build/ntt/sim_reorder" \
+      --top tb_gv_ntt_reorder_twin --seed "$seed" -f dv/formal/ntt/gv_ntt_reorder_twin.f --rand-init gv_ntt_core_reorder
+    run_twin "ntt xpose seed $seed" "$build/ntt/sim_xpose_$seed.log" --build "$build/ntt/sim_xpose" \
+      --top tb_gv_ntt_xpose_twin --seed "$seed" -f dv/formal/ntt/gv_ntt_xpose_twin.f --rand-init gv_ntt_xpose
+  done
 fi
 
 [ "$failures" -eq 0 ] || { echo "$failures check(s) failed"; exit 1; }
