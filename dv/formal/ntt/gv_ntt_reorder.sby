@@ -21,13 +21,13 @@ flush: read_slang -D FORMAL -D SYNTHESIS -I. -G FLUSH=1 gv_pkg.sv gv_secded_pkg.
 prep -top gv_ntt_reorder_formal
 
 [files]
-../../../rtl/include/gv_assert.svh
-../../../rtl/gv_pkg.sv
-../../../rtl/lib/gv_secded_pkg.sv
-../../../rtl/ntt/gv_ntt_pkg.sv
-../../../rtl/lib/gv_secded_enc.sv
-../../../rtl/lib/gv_secded_dec.sv
-../../../rtl/lib/gv_ram_1r1w.sv
-../../../rtl/lib/gv_ecc_ram.sv
-../../../rtl/ntt/gv_ntt_core_reorder.sv
-gv_ntt_reorder_formal.sv
+../../rtl/include/gv_assert.svh
+../../rtl/gv_pkg.sv
+../../rtl/lib/gv_secded_pkg.sv
+../../rtl/ntt/gv_ntt_pkg.sv
+../../rtl/lib/gv_secded_enc.sv
+../../rtl/lib/gv_secded_dec.sv
+../../rtl/lib/gv_ram_1r1w.sv
+../../rtl/lib/gv_ecc_ram.sv
+../../rtl/ntt/gv_ntt_core_reorder.sv
+ntt/gv_ntt_reorder_formal.sv

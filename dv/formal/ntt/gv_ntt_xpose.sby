@@ -28,13 +28,13 @@ square: read_slang -D FORMAL -D SYNTHESIS -I. -G FIELD_BITS=8 -G LOG_X=2 -G LOG_
 prep -top gv_ntt_xpose_formal
 
 [files]
-../../../rtl/include/gv_assert.svh
-../../../rtl/gv_pkg.sv
-../../../rtl/lib/gv_secded_pkg.sv
-../../../rtl/ntt/gv_ntt_pkg.sv
-../../../rtl/lib/gv_secded_enc.sv
-../../../rtl/lib/gv_secded_dec.sv
-../../../rtl/lib/gv_ram_1r1w.sv
-../../../rtl/lib/gv_ecc_ram.sv
-../../../rtl/ntt/gv_ntt_xpose.sv
-gv_ntt_xpose_formal.sv
+../../rtl/include/gv_assert.svh
+../../rtl/gv_pkg.sv
+../../rtl/lib/gv_secded_pkg.sv
+../../rtl/ntt/gv_ntt_pkg.sv
+../../rtl/lib/gv_secded_enc.sv
+../../rtl/lib/gv_secded_dec.sv
+../../rtl/lib/gv_ram_1r1w.sv
+../../rtl/lib/gv_ecc_ram.sv
+../../rtl/ntt/gv_ntt_xpose.sv
+ntt/gv_ntt_xpose_formal.sv
