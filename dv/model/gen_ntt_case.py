@@ -89,9 +89,9 @@ RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]
 # Upset targets of the testbench, by name
 UPSET_TARGETS = {
     "landing": 0, "tile": 1, "delay": 2, "reorder": 3, "twiddle": 4, "factor": 5, "weight": 6,
-    "wbuf": 7, "scale_delay": 8, "check_lane": 9, "core_mul": 16, "scale_data_mul": 17,
-    "scale_factor_mul": 18, "check_mul": 19, "check_lane_mul": 20, "scale_out_mul": 21,
-    "factor_w": 10,
+    "wbuf": 7, "scale_delay": 8, "check_lane": 9, "factor_w": 10, "core_mul": 16,
+    "scale_data_mul": 17, "scale_factor_mul": 18, "check_mul": 19, "check_lane_mul": 20,
+    "scale_out_mul": 21,
 }
 
 
