@@ -26,19 +26,13 @@ BUILD_ENV = dict(os.environ)
 
 
 # CASES
-def build_key(case):
-    if case.get("kind") == "unit":
-        return ("unit", case["top"], tuple(case["filelists"]), tuple(case.get("defines", [])))
-    build = case["build"]
-    return ("top", build["curve"], build["window_bits"], build["batch_max"], build.get("store_depth"))
+def build_key(path, case):
+    """Cases with the same top, file lists and defines share one Verilator build."""
+    return run_tests.build_options(run_tests.sim_command(case, path, ROOT / "build", "verilator"))
 
 
-def prepare(path, case, work, log):
-    if case.get("kind") == "unit":
-        return True
-    gen = subprocess.run([sys.executable, str(ROOT / "dv" / "model" / "gen_case.py"), str(path), str(work / "data")],
-                         stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
-    return gen.returncode == 0
+def top_of(key):
+    return key[key.index("--top") + 1]
 
 
 def check_data(data):
@@ -66,10 +60,10 @@ def run_case(path, case, out, group_dir, built, timeout):
     work.mkdir(parents=True, exist_ok=True)
     data = work / "coverage.dat"
     data.unlink(missing_ok=True)
-    binary = group_dir / "obj" / f"V{case.get('top', 'tb_gv_msm')}"
+    binary = group_dir / "obj" / f"V{top_of(build_key(path, case))}"
     start = time.time()
     with (work / "run.log").open("w") as log:
-        if not prepare(path, case, work, log):
+        if not run_tests.generate(path, case, work, log):
             return name, "GEN", "case generation failed", time.time() - start
         cmd = run_tests.sim_command(case, path, work, "verilator")
         cmd[cmd.index("--build") + 1] = str(group_dir)
@@ -372,10 +366,9 @@ def main():
             stale.unlink()
         groups = collections.OrderedDict()
         for path, case in cases:
-            groups.setdefault(build_key(case), []).append((path, case))
+            groups.setdefault(build_key(path, case), []).append((path, case))
         group_dirs = {key: out / "builds" / f"b{index}" for index, key in enumerate(groups)}
-        (out / "builds.json").write_text(json.dumps({str(d): list(map(str, k)) for k, d in group_dirs.items()},
-                                                    indent=1))
+        (out / "builds.json").write_text(json.dumps({str(d): list(k) for k, d in group_dirs.items()}, indent=1))
         print(f"{len(cases)} cases in {len(groups)} builds, {args.jobs} at a time", flush=True)
         Scheduler(groups, out, group_dirs, args.timeout, record).run(args.jobs)
 

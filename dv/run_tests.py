@@ -86,19 +86,31 @@ def sim_command(case, path, work, simulator):
     return cmd
 
 
+def build_options(cmd):
+    """The words of a simulator command that select its build: the top, the file lists and the defines."""
+    return tuple(word for index, word in enumerate(cmd[1:], 1)
+                 if word in ("--top", "-f", "--define") or cmd[index - 1] in ("--top", "-f", "--define"))
+
+
+def generate(path, case, work, handle):
+    """Writes the case's input data into work/data, and is false when its generator fails."""
+    if case.get("kind") == "unit" and not case.get("generator"):
+        return True
+    generator = "gen_ntt_case.py" if case.get("kind") == "ntt" else "gen_case.py"
+    generator = ROOT / case.get("generator", f"dv/model/{generator}")
+    gen = subprocess.run([sys.executable, str(generator), str(path),
+                          str(work / "data")], stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+    return gen.returncode == 0
+
+
 def run_case(path, case, out, simulator, timeout):
     work = out / case["name"]
     work.mkdir(parents=True, exist_ok=True)
     log = work / "run.log"
     start = time.time()
     with log.open("w") as handle:
-        if case.get("kind") != "unit" or case.get("generator"):
-            generator = "gen_ntt_case.py" if case.get("kind") == "ntt" else "gen_case.py"
-            generator = ROOT / case.get("generator", f"dv/model/{generator}")
-            gen = subprocess.run([sys.executable, str(generator), str(path),
-                                  str(work / "data")], stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
-            if gen.returncode != 0:
-                return case["name"], False, "case generation failed", time.time() - start
+        if not generate(path, case, work, handle):
+            return case["name"], False, "case generation failed", time.time() - start
         cmd = sim_command(case, path, work, simulator)
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
