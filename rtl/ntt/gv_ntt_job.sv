@@ -277,7 +277,7 @@ module gv_ntt_job
   // PASS STATE
   pass_id_e pass_q;
   gv_ntt_pkg::pass_cfg_t pass_cfg_q;
-  logic retry_q, unclean_q, abort_q, fault_prev_q;
+  logic retry_q, unclean_q, abort_q, fault_told_q;
   logic start_q, flush_q, stop_q, prepare_q, rebuild_q, setup_abort_q;
   after_e after_q;
   logic last_pass, pass_done;
@@ -361,7 +361,7 @@ module gv_ntt_job
       retry_q <= 1'b0;
       unclean_q <= 1'b0;
       abort_q <= 1'b0;
-      fault_prev_q <= 1'b0;
+      fault_told_q <= 1'b0;
       start_q <= 1'b0;
       flush_q <= 1'b0;
       stop_q <= 1'b0;
@@ -399,7 +399,8 @@ module gv_ntt_job
 
       // An abort is held for the job that is running when it is written.
       if (abort_i) abort_q <= 1'b1;
-      fault_prev_q <= setup_fault_i;
+      // A held table fault is reported once, by a record or alone.
+      if (!setup_fault_i) fault_told_q <= 1'b0;
 
       if (stop_end) begin
         fail_pass_q <= pass_q;
@@ -424,11 +425,15 @@ module gv_ntt_job
           active_dring_q <= dring_base_i;
           active_cring_q <= cring_base_i;
           head_q <= head_q & ring_mask_i;
-          // A table fault of the reset-time build has no job to report it.
-          if (setup_fault_i && !fault_prev_q) pfault_q <= 1'b1;
+          // A table fault of a build outside a job has no record to carry it.
+          if (setup_fault_i && !fault_told_q) begin
+            pfault_q <= 1'b1;
+            fault_told_q <= 1'b1;
+          end
           // The halt reaches halted_i a cycle after the job ends, so the
           // job's own fault pulses also hold the fetch.
           if (enable_i && !halted_i && !pfault_q && !werr_q && tables_ready_i &&
+              !(setup_fault_i && !fault_told_q) &&
               ((head_q & ring_mask_i) != (ring_tail_i & ring_mask_i))) begin
             state_q <= J_ADDR_LOW;
           end
@@ -490,6 +495,13 @@ module gv_ntt_job
               status_q <= NST_BAD_DESC;
               reason_q <= check_reason;
               state_q  <= J_RECORD_REQ;
+            end else if (setup_fault_i && !fault_told_q) begin
+              // The prepare would clear a fault that came after the job
+              // left idle, so the job ends with it instead.
+              status_q <= NST_PERM_FAULT;
+              reason_q <= NRSN_TABLE;
+              fault_told_q <= 1'b1;
+              state_q <= J_RECORD_REQ;
             end else if (abort_q && !coset) begin
               status_q <= NST_ABORTED;
               state_q  <= J_RECORD_REQ;
@@ -500,8 +512,15 @@ module gv_ntt_job
           end
         end
 
+        // Setup launches no build while its fault is held, so a fault
+        // here would leave the product check unanswered.
         J_SHIFT_WAIT: begin
-          if (shift_done_i) begin
+          if (settled && setup_fault_i && !shift_done_i) begin
+            status_q <= NST_PERM_FAULT;
+            reason_q <= NRSN_TABLE;
+            fault_told_q <= 1'b1;
+            state_q <= J_RECORD_REQ;
+          end else if (shift_done_i) begin
             if (!shift_ok_i) begin
               status_q <= NST_BAD_DESC;
               reason_q <= NRSN_DESC_SHIFT;
@@ -520,6 +539,7 @@ module gv_ntt_job
           if (settled && setup_fault_i) begin
             status_q <= NST_PERM_FAULT;
             reason_q <= NRSN_TABLE;
+            fault_told_q <= 1'b1;
             fail_pass_q <= (state_q == J_REBUILD) ? pass_q : PASS_ONE;
             state_q <= J_RECORD_REQ;
           end else if (abort_q) begin
