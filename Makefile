@@ -13,7 +13,7 @@ NTT_F := rtl/gv_ntt.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test sweep upsets elab formal mutants coverage pnr curves-check ntt-fields-check lint-verilator lint-slang clean
+.PHONY: all lint test test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage pnr curves-check ntt-fields-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -58,6 +58,9 @@ test-ntt:
 
 sweep-ntt:
 	$(PYTHON) dv/run_tests.py --suite ntt-sweep --jobs $(JOBS) --out $(BUILD)/sweep_ntt
+
+rate-ntt:
+	$(PYTHON) dv/run_tests.py --suite ntt-rate --jobs $(JOBS) --out $(BUILD)/rate_ntt
 
 # SYNTHESIS CHECKS
 elab: elab-ntt
