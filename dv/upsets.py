@@ -21,6 +21,9 @@ PLANS = {
 CORRECT = ("corrected", "retried")
 TARGET_PERCENT = 99.0
 TAIL_CYCLES = 400
+CLEAN_LIMIT = 3600
+MIN_LIMIT = 600
+LIMIT_FACTOR = 6
 
 
 def field_bits(case):
@@ -67,7 +70,9 @@ def calibrate(case, path, out, simulator, timeout):
     saved = out / "calibration.json"
     if saved.exists() and saved.stat().st_mtime > (out / "data" / "case.txt").stat().st_mtime:
         return json.loads(saved.read_text())
+    start = time.time()
     lines = simulate(case, path, out, out / "clean", "", simulator, timeout)
+    seconds = time.time() - start
     if "TEST PASSED" not in lines or lines[-1].startswith("EXIT"):
         sys.exit(f"the clean run fails, see {out / 'clean' / 'run.log'}")
     rate = dict(word.split("=", 1) for word in next(line for line in lines if line.startswith("RATE")).split()[1:])
@@ -75,7 +80,8 @@ def calibrate(case, path, out, simulator, timeout):
     accum = int(rate["cycles"])
     results = [int(n) for n in reduce["results"].split(",")]
     # The last few hundred cycles hold no multiplier result, so upsets are drawn before them.
-    calibration = {"length": accum + int(reduce["cycles"]) - TAIL_CYCLES, "reduce_results": results[2]}
+    calibration = {"length": accum + int(reduce["cycles"]) - TAIL_CYCLES, "reduce_results": results[2],
+                   "seconds": seconds}
     saved.write_text(json.dumps(calibration))
     return calibration
 
@@ -120,7 +126,9 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build" / "upsets"))
     parser.add_argument("--sim", choices=("default", "verilator"), default="default",
                         help="the simulator of tools/sim.sh, or Verilator")
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=None,
+                        help="wall-clock limit of a trial in seconds, by default scaled from the clean trial")
+    parser.add_argument("--reruns", type=int, default=2, help="reruns of a trial that hits the wall-clock limit")
     args = parser.parse_args()
 
     path = PLANS[args.plan]
@@ -132,12 +140,15 @@ def main():
 
     # JOB DATA AND CLEAN RUN
     generate(path, out)
-    calibration = calibrate(case, path, out, args.sim, args.timeout)
+    calibration = calibrate(case, path, out, args.sim, args.timeout or CLEAN_LIMIT)
+    # The testbench's cycle watchdog bounds a trial, so the wall-clock limit only guards against a stalled
+    # simulator. It is scaled from the clean trial's time, with room for a retry on a loaded machine.
+    timeout = args.timeout or max(MIN_LIMIT, int(LIMIT_FACTOR * calibration.get("seconds", CLEAN_LIMIT)))
     trials = range(args.first, args.first + args.trials)
     if args.plan == "reduce":
         trials = range(args.first, min(args.first + args.trials, calibration["reduce_results"]))
     print(f"{args.plan}: {len(trials)} trials of {path.name}, clean trial {calibration['length']} cycles, "
-          f"{calibration['reduce_results']} reduction results", flush=True)
+          f"{calibration['reduce_results']} reduction results, wall-clock limit {timeout} s", flush=True)
 
     # TRIALS, ONE SHARD PER WORKER
     local = threading.local()
@@ -150,8 +161,11 @@ def main():
                 local.shard = next(shards)
         upset, what = draw(args.plan, trial, args.seed, calibration, fe, bucket_bits)
         start = time.time()
-        lines = simulate(case, path, out, out / f"shard{local.shard}", upset, args.sim, args.timeout)
-        result = verdict(lines)
+        for _ in range(1 + args.reruns):
+            lines = simulate(case, path, out, out / f"shard{local.shard}", upset, args.sim, timeout)
+            result = verdict(lines)
+            if not result.startswith("failed (no result"):
+                break
         if result != "corrected":
             (out / f"trial{trial}.log").write_text("\n".join(lines) + "\n")
         return trial, what, result, time.time() - start
