@@ -31,6 +31,7 @@ ntt/gv_ntt_scale.sv
 ntt/gv_ntt_core_stage.sv
 ntt/gv_ntt_core_reorder.sv
 ntt/gv_ntt_core.sv
+ntt/gv_ntt_check_weight.sv
 ntt/gv_ntt_check.sv
 ntt/gv_ntt_store_plan.sv
 ntt/gv_ntt_store.sv

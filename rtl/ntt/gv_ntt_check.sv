@@ -43,7 +43,6 @@ module gv_ntt_check
 
   `include "gv_assert.svh"
 
-  localparam int M_MAX = 1 << SUB_LOG_MAX;
   localparam int MUL_LATENCY = mont_latency(FIELD_BITS);
   localparam int MONT_BITS = gv_pkg::container_bits(FIELD_BITS);
   localparam int CONST_BITS = 256;
@@ -53,15 +52,9 @@ module gv_ntt_check
   localparam logic [CONST_BITS-1:0] MONT_ONE = field_mont_one(FIELD_BITS);
   localparam logic [CONST_BITS-1:0] SIGMA_MONT = field_sigma_mont(FIELD_BITS);
   localparam logic [CONST_BITS-1:0] SIGMA_INV_MONT = field_sigma_inv_mont(FIELD_BITS);
-  localparam int TABLE_READ_LATENCY = 5;
   localparam int CHUNK_BITS = 64;
   localparam int CHUNKS = (FIELD_BITS + CHUNK_BITS - 1) / CHUNK_BITS;
   localparam int PAD_BITS = CHUNKS * CHUNK_BITS;
-  localparam int REGIONS = 2;
-
-  // Stages of the input side, in cycles from the tap
-  localparam int IN_MUL_STAGE = 4;
-  localparam int IN_STAGES = IN_MUL_STAGE + MUL_LATENCY;
 
   // Stages of the output side. A lane is read at the tap and written back
   // OUT_STAGES cycles later, and its next element comes LANES elements later,
@@ -179,9 +172,9 @@ module gv_ntt_check
   check_state_e state_q;
   logic [COUNT_BITS-1:0] in_count_q, out_count_q;
   logic [LANE_BITS-1:0] combine_lane_q;
-  logic [  IN_STAGES:1] in_elem_q;
   logic [ OUT_STAGES:1] out_elem_q;
   logic in_take, out_take, combine_issue, combine_last;
+  logic in_busy;
   logic step_q;
 
   logic in_open_q, out_open_q;
@@ -219,7 +212,7 @@ module gv_ntt_check
           if (!in_open_q && !out_open_q) state_q <= CK_DRAIN;
         end
         CK_DRAIN: begin
-          if ((in_elem_q == '0) && (out_elem_q == '0)) state_q <= CK_COMBINE;
+          if (!in_busy && (out_elem_q == '0)) state_q <= CK_COMBINE;
         end
         CK_COMBINE: begin
           combine_lane_q <= combine_lane_q + 1'b1;
@@ -260,143 +253,38 @@ module gv_ntt_check
 
   assign done_o = (state_q == CK_DONE);
 
-  // WEIGHTS
+  // INPUT SIDE
   logic [SUB_LOG_MAX-1:0] in_index;
-  logic wr_q, rd_q;
-  logic wr_region_q, rd_region_q;
-  logic [SUB_LOG_MAX-1:0] wr_addr_q, rd_addr_q;
-  logic [FIELD_BITS-1:0] wr_data_q;
-  logic wr_own, rd_own;
-  logic [REGIONS-1:0] weight_pass_re, weight_scrub_re, weight_rvalid, weight_corrected, weight_lost;
-  logic [REGIONS-1:0][FIELD_BITS-1:0] weight_rdata;
+  logic in_product_valid, weight_corrected, weight_lost;
+  logic [FIELD_BITS-1:0] in_product;
 
   assign in_index = in_count_q[SUB_LOG_MAX-1:0] & k_mask_q;
-  assign wr_own   = tbl_we_i && (tbl_wref_i.table_id == TBL_WEIGHT);
-  assign rd_own   = tbl_re_i && (tbl_rref_i.table_id == TBL_WEIGHT);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_q <= 1'b0;
-      rd_q <= 1'b0;
-    end else begin
-      wr_q <= wr_own;
-      rd_q <= rd_own;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_own) begin
-      wr_region_q <= tbl_wref_i.bank[0];
-      wr_addr_q   <= SUB_LOG_MAX'(tbl_wref_i.addr);
-      wr_data_q   <= tbl_wdata_i;
-    end
-    if (rd_own) begin
-      rd_region_q <= tbl_rref_i.bank[0];
-      rd_addr_q   <= SUB_LOG_MAX'(tbl_rref_i.addr);
-    end
-  end
-
-  for (genvar r = 0; r < REGIONS; r++) begin : g_region
-    localparam int DEPTH = M_MAX >> r;
-    localparam int ADDR_BITS = SUB_LOG_MAX - r;
-
-    logic [ADDR_BITS-1:0] raddr;
-
-    assign weight_pass_re[r] = in_take && (region_q == 1'(r));
-    assign weight_scrub_re[r] = rd_q && (rd_region_q == 1'(r));
-    assign raddr = weight_pass_re[r] ? ADDR_BITS'(in_index) : ADDR_BITS'(rd_addr_q);
-
-    gv_ecc_ram #(
-        .DATA_BITS(FIELD_BITS),
-        .DEPTH    (DEPTH)
-    ) u_ram (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .we_i           (wr_q && (wr_region_q == 1'(r))),
-        .waddr_i        (ADDR_BITS'(wr_addr_q)),
-        .wdata_i        (wr_data_q),
-        .re_i           (weight_pass_re[r] || weight_scrub_re[r]),
-        .raddr_i        (raddr),
-        .rvalid_o       (weight_rvalid[r]),
-        .rdata_o        (weight_rdata[r]),
-        .corrected_o    (weight_corrected[r]),
-        .uncorrectable_o(weight_lost[r])
-    );
-  end
-
-  // SCRUB READS
-  logic [3:1] scrub_q, scrub_region_q;
-  logic [REGIONS-1:0] scrub_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_q <= '0;
-    end else begin
-      scrub_q <= {scrub_q[2:1], rd_q};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    scrub_region_q <= {scrub_region_q[2:1], rd_region_q};
-  end
-
-  assign scrub_hit[0] = scrub_q[3] && !scrub_region_q[3];
-  assign scrub_hit[1] = scrub_q[3] && scrub_region_q[3];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_rvalid_o     <= 1'b0;
-      tbl_rcorrected_o <= 1'b0;
-      tbl_rlost_o      <= 1'b0;
-      tbl_rdata_o      <= '0;
-    end else begin
-      tbl_rvalid_o     <= scrub_q[3];
-      tbl_rcorrected_o <= |(weight_corrected & scrub_hit);
-      tbl_rlost_o      <= |(weight_lost & scrub_hit);
-      tbl_rdata_o      <= scrub_q[3] ? weight_rdata[scrub_region_q[3]] : '0;
-    end
-  end
-
-  // INPUT SIDE
-  // Each element is multiplied by the weight of its index in the row.
-  logic [IN_MUL_STAGE-1:1][FIELD_BITS-1:0] x_q;
-  logic [FIELD_BITS-1:0] weight_q, x_mul_q, in_product;
-  logic in_product_valid;
-  logic unused_in_tag;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_elem_q <= '0;
-    end else if (flush_i) begin
-      in_elem_q <= '0;
-    end else begin
-      in_elem_q <= {in_elem_q[IN_STAGES-1:1], in_take};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    x_q <= {x_q[IN_MUL_STAGE-2:1], in_data_i};
-    if (in_elem_q[IN_MUL_STAGE-1]) begin
-      weight_q <= weight_rdata[region_q];
-      x_mul_q  <= x_q[IN_MUL_STAGE-1];
-    end
-  end
-
-  gv_mont_mul #(
-      .FIELD_BITS(FIELD_BITS),
-      .P_MOD     (P_MOD),
-      .P_NINV    (P_NINV),
-      .TAG_BITS  (1)
-  ) u_mul_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_elem_q[IN_MUL_STAGE]),
-      .a_i        (weight_q),
-      .b_i        (x_mul_q),
-      .tag_i      (1'b0),
-      .out_valid_o(in_product_valid),
-      .product_o  (in_product),
-      .tag_o      (unused_in_tag)
+  gv_ntt_check_weight #(
+      .FIELD_BITS (FIELD_BITS),
+      .SUB_LOG_MAX(SUB_LOG_MAX)
+  ) u_weight (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .take_i          (in_take),
+      .region_i        (region_q),
+      .index_i         (in_index),
+      .data_i          (in_data_i),
+      .busy_o          (in_busy),
+      .product_valid_o (in_product_valid),
+      .product_o       (in_product),
+      .tbl_we_i        (tbl_we_i),
+      .tbl_wref_i      (tbl_wref_i),
+      .tbl_wdata_i     (tbl_wdata_i),
+      .tbl_re_i        (tbl_re_i),
+      .tbl_rref_i      (tbl_rref_i),
+      .tbl_rvalid_o    (tbl_rvalid_o),
+      .tbl_rdata_o     (tbl_rdata_o),
+      .tbl_rcorrected_o(tbl_rcorrected_o),
+      .tbl_rlost_o     (tbl_rlost_o),
+      .corrected_o     (weight_corrected),
+      .lost_o          (weight_lost)
   );
 
   // OUTPUT SIDE
@@ -562,7 +450,7 @@ module gv_ntt_check
       CK_FOLD0: ring_a = '0;
       CK_FOLD1: ring_b = fold_q;
       default: begin
-        if (in_elem_q[IN_STAGES]) begin
+        if (in_product_valid) begin
           ring_b = in_product;
         end else if (combine_product_valid) begin
           ring_b   = lane_product;
@@ -621,8 +509,8 @@ module gv_ntt_check
   // ERRORS
   logic pass_corrected, pass_lost;
 
-  assign pass_corrected = (|(weight_corrected & ~scrub_hit)) || lane_corrected;
-  assign pass_lost = (|(weight_lost & ~scrub_hit)) || lane_lost;
+  assign pass_corrected = weight_corrected || lane_corrected;
+  assign pass_lost = weight_lost || lane_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -639,7 +527,7 @@ module gv_ntt_check
   assign err_o.sum = 1'b0;
 
   // IDLE
-  assign idle_o = (state_q == CK_IDLE) && (in_elem_q == '0) && (out_elem_q == '0);
+  assign idle_o = (state_q == CK_IDLE) && !in_busy && (out_elem_q == '0);
 
   // UNUSED
   logic unused_signals;
@@ -658,14 +546,9 @@ module gv_ntt_check
     cfg_i.exp_shift,
     cfg_i.w_shift,
     cfg_i.w_negate,
-    tbl_wref_i.bank[TABLE_BANK_BITS-1:1],
-    tbl_rref_i.bank[TABLE_BANK_BITS-1:1],
-    weight_rvalid,
     lane_rvalid,
-    in_product_valid,
     lane_product_valid,
     lane_sum_valid,
-    unused_in_tag,
     unused_sum_tag,
     unused_lane_tag,
     unused_ring_tag
@@ -697,21 +580,12 @@ module gv_ntt_check
              ((state_q != CK_IDLE) && !start_i && in_valid_i && !in_empty_i) |-> in_take)
   `GV_ASSERT(check_no_extra_output,
              ((state_q != CK_IDLE) && !start_i && out_valid_i && !out_empty_i) |-> out_take)
-  `GV_ASSERT(check_in_product, in_elem_q[IN_STAGES] |-> in_product_valid)
   `GV_ASSERT(check_lane_sum, out_elem_q[OUT_MUL_STAGE] |-> lane_sum_valid)
   `GV_ASSERT(check_lane_product, out_elem_q[OUT_STAGES] |-> lane_product_valid)
   `GV_ASSERT(check_lane_read_data, (lane_re ##3 1'b1) |-> lane_rvalid)
-  `GV_ASSERT(check_ring_one_increment, !(in_elem_q[IN_STAGES] && combine_product_valid))
+  `GV_ASSERT(check_ring_one_increment, !(in_product_valid && combine_product_valid))
   `GV_ASSERT(check_combine_after_drain,
-             combine_issue |-> ((in_elem_q == '0) && (out_elem_q == out_combine_q)))
-  `GV_ASSERT(check_scrub_beside_pass, (weight_pass_re & weight_scrub_re) == '0)
-  `GV_ASSERT(check_write_beside_pass, wr_q |-> !in_take)
-  `GV_ASSERT(check_write_region, wr_own |-> (int'(tbl_wref_i.bank) < REGIONS))
-  `GV_ASSERT(check_write_addr,
-             wr_own |-> (int'(tbl_wref_i.addr) < (M_MAX >> int'(tbl_wref_i.bank[0]))))
-  `GV_ASSERT(check_read_region, rd_own |-> (int'(tbl_rref_i.bank) < REGIONS))
-  `GV_ASSERT(check_read_addr,
-             rd_own |-> (int'(tbl_rref_i.addr) < (M_MAX >> int'(tbl_rref_i.bank[0]))))
+             combine_issue |-> (!in_busy && (out_elem_q == out_combine_q)))
   `GV_ASSERT(check_done_held, (done_o && !start_i && !flush_i) |=> done_o)
   `GV_ASSERT(check_verdict_at_done, err_o.checksum |-> done_o)
 
@@ -719,13 +593,11 @@ module gv_ntt_check
   // LANE HAZARD
   // A lane is read only after the write of its previous element.
   logic [LANES-1:0] lane_pending_q;
-  logic [TABLE_READ_LATENCY:1] model_scrub_q;
   int unsigned end_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_pending_q <= '0;
-      model_scrub_q  <= '0;
       end_cycles_q   <= 0;
     end else begin
       if (flush_i) begin
@@ -737,13 +609,11 @@ module gv_ntt_check
             lane_pending_q[lane] <= 1'b0;
         end
       end
-      model_scrub_q <= {model_scrub_q[TABLE_READ_LATENCY-1:1], rd_own};
-      end_cycles_q  <= (state_q inside {CK_IDLE, CK_RUN, CK_DONE}) ? 0 : end_cycles_q + 1;
+      end_cycles_q <= (state_q inside {CK_IDLE, CK_RUN, CK_DONE}) ? 0 : end_cycles_q + 1;
     end
   end
 
   `GV_ASSERT(check_lane_written, lane_re |-> !lane_pending_q[lane_raddr])
-  `GV_ASSERT(check_scrub_latency, tbl_rvalid_o == model_scrub_q[TABLE_READ_LATENCY])
   `GV_ASSERT(check_end_bound, end_cycles_q <= 3 * OUT_STAGES + LANES + 16)
 `endif
 
