@@ -1,11 +1,79 @@
 # Gavial-MSM
 
-Gavial-MSM is a multi-scalar multiplication engine for the G1 group of
-BLS12-381, written in SystemVerilog for a prover card. It sums up to 2^24
-affine point and scalar pairs per job with Pippenger buckets over 13-bit
-signed-digit windows, adds points in affine batches that share one field
-inversion, and reduces the buckets in XYZZ coordinates. Bad input is refused
-and upsets are caught before a result is reported.
+Gavial-MSM holds two engines for a prover card, written in SystemVerilog
+for one 400 MHz clock on ASAP7. Each block stands alone with its own top,
+registers and AXI ports, and both take their RAM wrappers, SEC-DED codes,
+Montgomery multiplier, FIFOs and AXI masters from `rtl/lib`. Both are
+designed so that a wrong result is never reported as good. Bad input is
+refused with a reason and an index, and upsets are caught by acceptance
+tests, codes and retries. The known issues of each block list the faults
+that the design leaves uncovered.
+
+| block | function | state | top and file list |
+| --- | --- | --- | --- |
+| gv_msm | multi-scalar multiplication on BLS12-381 G1 | release 1.0, frozen | `rtl/gv_msm.sv`, `rtl/gv_msm.f` |
+| gv_ntt | number-theoretic transforms over the BLS12-381 scalar field | in development, VERSION 0.1 | `rtl/ntt/gv_ntt.sv`, `rtl/gv_ntt.f` |
+
+## Layout of the repository
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | the design. `rtl/lib` holds the units both blocks use, `rtl/ntt` the NTT engine, and the other folders gv_msm's units |
+| `dv/` | reference models (`dv/model`), testbenches, test cases and the test runner |
+| `doc/` | interface specifications (`interface.rst`, `ntt_interface.rst`), architecture notes (`architecture.rst`, `ntt_architecture.rst`) and the design review of both blocks (`design_review.rst`) |
+| `syn/` | timing constraints, the layout build wrappers (`gv_msm_f96.sv`, `gv_ntt_f64.sv`) and the layout settings |
+| `sw/` | register headers (`gv_msm_regs.h`, `gv_ntt_regs.h`) |
+| `tools/` | commands of the simulator, synthesis, the router and the equivalence check, see `tools/README.rst` |
+
+## Building and testing
+
+The test command, which `.ci/run` runs, is:
+
+```
+make lint test elab coverage formal mutants
+```
+
+`.ci/run` installs the Python packages galois and pytest in `build/venv` and
+runs the test command with that interpreter. A run outside it needs the
+same packages, or `make PYTHON=build/venv/bin/python` after a first CI run.
+Cases listed in `dv/tests/known_issues.txt` still run and are reported, but
+do not fail the suite. The list is empty.
+
+Each check of the test command covers the two blocks as follows.
+
+| check | gv_msm | gv_ntt |
+| --- | --- | --- |
+| `make lint` | Verilator and slang on the full-size build and on the 96-bit layout build, and the check of the generated curve table | Verilator and slang on the default build and on the 64-bit layout build, and the check of the generated field table (`make lint-ntt`) |
+| `make test` | the model's self-tests, every case of the `ci` suite in `dv/tests/cases` and a 20-trial slice of the upset campaign | the model's self-tests and every case of the `ntt` suite (`make test-ntt` runs the suite alone) |
+| `make elab` | the synthesis lint of both builds, failing on any warning | the same for both builds (`make elab-ntt`) |
+| `make coverage` | every `ci` case again under Verilator | not run, since no NTT case is in the `ci` suite |
+| `make formal` | the scheduler's bounded and progress proofs, the SEC-DED decoder's unbounded proof and their simulation twins | bounded proofs of the core's reorder buffer and of the tile transposer at small sizes, and their simulation twins |
+| `make mutants` | 30 planted faults | none |
+
+Other targets run outside the per-landing check:
+
+| target | what it does |
+| --- | --- |
+| `make sweep` | gv_msm's parameter sweep cases (field widths, windows, batches) |
+| `make upsets` | gv_msm's full campaign of 1,000 single-bit upsets, sharded on every core |
+| `make synth`, `make synth-f96` | synthesis and timing of gv_msm's full-size and layout build |
+| `make pnr` | layout of gv_msm's 96-bit build, equivalence of its netlists and the gate-level runs |
+| `make sweep-ntt` | gv_ntt's parameter sweep, the `ntt-sweep` suite |
+| `make rate-ntt` | gv_ntt's rate case of a 2^16-point job, the `ntt-rate` suite, which runs for several minutes |
+| `make synth-ntt` | synthesis and timing of gv_ntt's default build in one run |
+| `make synth-ntt-units`, `make synth-gv_ntt_<unit>` | synthesis and timing of each unit of gv_ntt alone, or of the one named (host, fetch, xpose, scale, core, check, store, setup) |
+
+The tools behind these targets, their versions and their scripts are listed
+in `tools/README.rst`.
+
+## gv_msm
+
+gv_msm is a multi-scalar multiplication engine for the G1 group of
+BLS12-381. It sums up to 2^24 affine point and scalar pairs per job with
+Pippenger buckets over 13-bit signed-digit windows, adds points in affine
+batches that share one field inversion, and reduces the buckets in XYZZ
+coordinates. Bad input is refused and upsets are caught before a result is
+reported.
 
 ```
             AXI4-Lite                    AXI4 (256-bit)
@@ -26,7 +94,7 @@ and upsets are caught before a result is reported.
              +-------------+-------------+------ gv_fmul (shared multiplier)
 ```
 
-## Features
+### Features
 
 - Up to 2^24 points per job, one window per pass over the inputs, windows run
   from the top down and folded by Horner's rule; a job can cover a window
@@ -55,7 +123,7 @@ and upsets are caught before a result is reported.
 
 Subgroup membership of the points is not checked. It is the host's job.
 
-## Release
+### Release
 
 This is release 1.0, and the VERSION register reads 0x00010000. The RTL
 takes fields of 64 to 381 bits, windows of 8 to 16 bits and batches of 16
@@ -111,62 +179,24 @@ The upset plan upset_sweep_doubling (64 bits, 8-bit windows, batches of 16)
 is run only by `python3 dv/upsets.py --plan reduce`, and no make target
 calls it. It ran once for this release (see Measured results).
 
-## Layout of the repository
+### Checks of the release
 
-| folder | contents |
-| --- | --- |
-| `rtl/` | the design, `rtl/gv_msm.f` lists its files |
-| `dv/` | reference model (`dv/model`), testbenches, test cases and the test runner |
-| `doc/` | interface specification, architecture, design review |
-| `syn/` | timing constraints, the layout build wrapper and the layout settings |
-| `sw/` | register header |
-| `tools/` | commands of the simulator, synthesis, the router and the equivalence check, see `tools/README.rst` |
-
-## Building and testing
-
-The test command is:
-
-```
-make lint test elab coverage formal mutants
-```
-
-`make lint` runs Verilator and slang on the full-size build and on the
-96-bit layout build and checks the generated curve table. `make test` runs
-the model's self-tests, every case of the `ci` suite in `dv/tests/cases` and
-a 20-trial slice of the upset campaign. `make elab` runs the synthesis lint
-and fails on any warning. `make coverage` runs every `ci` case again under
-Verilator and fails under 90 percent of the lines or of the branches of
-`rtl/`, on a cover point that is never reached, and on a case that fails to
-build or run or leaves no readable coverage data. Each exclusion is in
-`dv/coverage_waivers.txt` with its reason and the text of the lines it
-excludes. No cover point is waived. `make formal` runs the
-bounded and progress proofs of the scheduler, the unbounded proof of the
-SEC-DED decoder and their simulation twins, and `make mutants` runs 30
-planted faults, each against the case that kills it. `.ci/run` installs the
-Python packages galois and pytest in `build/venv` and runs the test command
-with that interpreter. A run outside it needs the same packages, or
-`make PYTHON=build/venv/bin/python` after a first CI run.
-The parts of the test command took 811 s (lint, test and elab), 2,419 s
-(coverage) and 2,118 s (formal and mutants) on clean clones, about 89
+`make coverage` runs every `ci` case again under Verilator and fails under
+90 percent of the lines or of the branches of `rtl/`, on a cover point that
+is never reached, and on a case that fails to build or run or leaves no
+readable coverage data. Each exclusion is in `dv/coverage_waivers.txt` with
+its reason and the text of the lines it excludes. No cover point is waived.
+`make formal` runs the bounded and progress proofs of the scheduler, the
+unbounded proof of the SEC-DED decoder and their simulation twins, and
+`make mutants` runs 30 planted faults, each against the case that kills it.
+In the release runs, on commits that held gv_msm alone, the parts of the
+test command took 811 s (lint, test and elab), 2,419 s (coverage) and
+2,118 s (formal and mutants) on clean clones, about 89
 minutes in all, on eight cores shared with the other release runs. The
 half-hour aim has not been measured on an idle machine. See the runs of
 release 1.0 under Measured results.
-Cases listed in `dv/tests/known_issues.txt` still run and are reported, but
-do not fail the suite. The list is empty in this release.
 
-Other targets run outside the per-landing check:
-
-| target | what it does |
-| --- | --- |
-| `make sweep` | parameter sweep cases (field widths, windows, batches) |
-| `make upsets` | the full campaign of 1,000 single-bit upsets, sharded on every core |
-| `make synth`, `make synth-f96` | synthesis and timing of the full-size and the layout build |
-| `make pnr` | layout of the 96-bit build, equivalence of its netlists and the gate-level runs |
-
-The tools behind these targets, their versions and their scripts are listed
-in `tools/README.rst`.
-
-## Measured results
+### Measured results
 
 Every figure below was measured by the make target in its last column, on
 the RTL of this release (the runs of release 1.0 below). Rates follow the
@@ -210,7 +240,7 @@ retried with a correct sum. The campaign's upsets go into bucket words and
 multiplier results only. One trial is a 2^14-point window pass of 251,665
 cycles.
 
-### Runs of release 1.0
+#### Runs of release 1.0
 
 The RTL of this release was frozen at commit 2288651, and later commits
 change only the testbench, the cases and the documents. `make synth`,
@@ -228,7 +258,7 @@ passed in both simulators in the worktree where it was written, and
 `make coverage` then passed on a clean clone of 68f176d. `make formal mutants` passed on the clone of a05c601 after the
 failed coverage run. The whole command was not run again in one go.
 
-### Layout
+#### Layout
 
 We tried the whole 96-bit build twice before this release, and both attempts
 stopped in the detailed router with unrouted nets. The release run of
@@ -246,7 +276,7 @@ for the release run. Almost every router violation lies on M4 at the pin
 edge of the 128x64 register-file macros. `syn/config.mk` holds the settings
 of the second attempt.
 
-## Known issues
+### Known issues
 
 Each item below was found by a run or by reading the design. None of them
 returns a wrong sum as good or hangs the engine while PASS_TIMEOUT is not
@@ -331,3 +361,173 @@ Weak points of the verification:
 - No case flips a bit of the scheduler's lookup contexts, queues, free list
   or busy bits, or two bits of one adder metadata word.
 - CNT_TIMEOUT saturation is not tested, because it needs 2^32 time-outs.
+
+## gv_ntt
+
+gv_ntt computes forward and inverse number-theoretic transforms, with or
+without a coset shift, over the scalar field of BLS12-381, for batches of
+polynomials of up to 2^24 points in all. A job of up to 2^SUB_LOG_MAX points
+is one pass through the engine. A larger job is the five passes of the
+six-step method, and its matrix is transposed through the destination and
+a scratch array in host memory. Every pass is checked on its own, and a
+pass that fails runs once more from its input array, which no pass
+overwrites. `doc/ntt_interface.rst` specifies what is seen at the ports and
+in host memory, and `doc/ntt_architecture.rst` describes the units.
+
+```
+            AXI4-Lite                         AXI4 (256-bit)
+               |                               ^         |
+        +------v-------------------------------+---------v-------------+
+        | gv_ntt_host  registers, rings, descriptor checks, job control, |
+        |              read master, record writer, write channel         |
+        +---+------------------+-----------------------^-----------+-----+
+            | pass control     | R beats               | AW, W, B  | prepare,
+            | to every unit    v                       |           v rebuild
+            |          +--------------+                |    +--------------+
+            |          | gv_ntt_fetch |                |    | gv_ntt_setup |
+            |          +---+-------+--+                |    +------+-------+
+            |    transform |       | transpose         |           | tables,
+            |              v       +---------+         |           v weights
+            |      +--------------+          |         |
+            |      | gv_ntt_scale | (input)  |         |
+            |      +-------+------+          |         |
+            |              v                 v         |
+            |      +--------------+  +--------------+  |
+            |      | gv_ntt_core  |  | gv_ntt_xpose |  |
+            |      +-------+------+  +-------+------+  |
+            |              v                 |         |
+            |      +--------------+          |         |
+            |      | gv_ntt_scale | (output) |         |
+            |      +-------+------+          |         |
+            |              +--------+--------+         |
+            |                       v                  |
+            |               +--------------+           |
+            +-------------->| gv_ntt_store |-----------+
+                            +--------------+
+```
+
+The scaling stage is one unit, placed at the input or at the output of a
+transform pass. gv_ntt_check taps the core's input and output and forms the
+weighted checksums of every transform pass. gv_ntt_setup builds the tables
+of the scaling stage, the core and the checksums, and streams the checksum
+weights through the core.
+
+### Features
+
+- Forward and inverse transforms, with or without a coset shift, in natural
+  order in and out. Data in Montgomery form comes back in Montgomery form
+  and plain data in plain form.
+- Transforms of up to 2^SUB_LOG_MAX points in one pass, and larger ones of
+  up to 2^(2 * SUB_LOG_MAX) points in five passes. A job is a batch of
+  polynomials of one size.
+- One element per cycle through every unit. The core chains SUB_LOG_MAX
+  streaming radix-2 decimation-in-frequency stages with bypass for smaller
+  sizes and an in-place bit-reversal reorder, and takes rows back to back.
+- Tiles of 16 x 16 elements in the transposer, with shorter sides down to
+  8 where a matrix side is shorter.
+- Factors as powers of w, h and h^-1 (with 2^-n folded in) from three
+  256-entry tables per base, and the whole scaling stage built twice and
+  compared on every slot.
+- At least 16 reads of 512 bytes in flight on two read IDs, a landing buffer
+  of 24 bursts that reorders across IDs, and a 1,024-element write buffer.
+- Weighted checksums on every transform pass, element sums in and out of
+  every transpose pass, Hsiao SEC-DED on every RAM word, factor tables built
+  through both scaling copies, and a scrubber for the long-lived tables.
+- Retry of a failed pass from its input array after every table is rebuilt,
+  a permanent-fault flag after a second failure, and a pass time-out
+  (PASS_TIMEOUT, 2^20 cycles without progress at reset).
+- Descriptor checks (sizes, alignment, the end of the address space and
+  overlaps in 65 bits, the shift below p and h * shift_inv = 1), with the
+  reason code in the completion record.
+- Bad input (bus errors and elements at or above p) refused with the index
+  of the first bad element in read order. A bad element in dst or scratch on
+  a later pass ends the job as a buffer error, with no retry.
+- 128-byte descriptor and completion rings in host memory, AXI4-Lite
+  registers, a level interrupt, and a C register header in
+  `sw/gv_ntt_regs.h`.
+
+Memory outside the block is outside the fault model.
+
+### Build parameters
+
+FIELD_BITS takes 64, 96, 128 or 255, and SUB_LOG_MAX takes 6 to 12, with
+LOG_MAX = 2 * SUB_LOG_MAX. The 255-bit field is the BLS12-381 scalar field,
+and the others are test primes of `gv_ntt_field_pkg`
+(`doc/ntt_interface.rst`, Parameters). The builds below are built or run by
+the make targets in the last column. A number in parentheses counts the
+cases of `dv/tests/cases` at that build.
+
+| FIELD_BITS | SUB_LOG_MAX | built or run by |
+| --- | --- | --- |
+| 255 (default) | 12 (default) | `make lint`, `make elab`, `make synth-ntt`, `make synth-ntt-units`, `make test` (7), `make rate-ntt` (1), `make sweep-ntt` (1, a longer core testbench case) |
+| 255 | 6 | `make sweep-ntt` (2) |
+| 128 | 6 to 11 | `make sweep-ntt` (top level at 6, 8 and 10, the core testbench at 7 to 11) |
+| 96 | 7 to 12 | `make sweep-ntt` (top level at 7, 9 and 12, the core testbench at 7 to 11) |
+| 64 | 11, 12 | `make sweep-ntt` (top level at 11 and 12, the core testbench at 12) |
+| 64 | 6 | `make test` (45), and as the layout build `syn/gv_ntt_f64.sv`, `make lint` and `make elab` |
+
+### Measured results
+
+The figures below are those of the current RTL, measured by the make target
+in the last column. Rates and latency follow the definitions in
+`doc/ntt_interface.rst` (Measurement definitions), at the default build, on
+the second of two identical jobs, with 200 cycles of memory latency and
+backpressure on 25 percent of cycles on every channel.
+
+| figure | value | target | measured by |
+| --- | --- | --- | --- |
+| forward coset transform of 2^16 points (five passes) | 0.7398 elements per cycle | at least 0.6 | `make rate-ntt` (ntt_rate_forward_2_16) |
+| batch of 16 inverse transforms of 2^12 points (one pass) | 0.6583 elements per cycle | at least 0.6 | `make test` (ntt_rate_batch_inverse) |
+| reads in flight, peak | 24 bursts of 512 bytes | at least 16 | `make test` (ntt_rate_batch_inverse) |
+| inverse coset transform of 2^12 points after a job of the same size, direction and shift | 15,990 cycles | at most 18,384 (4 * 2^12 + 2,000) | `make test` (ntt_rate_latency) |
+| table setup after reset | 5,776 cycles | | `make test` (ntt_rate_latency) |
+| table setup after a change of size | 7,140 cycles | | `make test` (ntt_rate_latency) |
+| table setup after a change of direction | 8,614 cycles | | `make test` (ntt_rate_latency) |
+| table setup after a change of shift | 1,547 cycles | | `make test` (ntt_rate_latency) |
+| table setup after a change of size, direction and shift | 14,860 cycles | | `make test` (ntt_rate_latency) |
+| table setup for a job like the one before | 73 cycles | | `make test` (ntt_rate_latency) |
+| table setup after reset, layout build (64 bits, SUB_LOG_MAX 6) | 1,414 cycles | | `make test` (ntt_log_max_forward and the other cases at that build) |
+
+The setup times are read from PERF_SETUP, which the cases print after
+their jobs.
+
+We synthesized gv_ntt unit by unit at the default build, at 2,500 ps at
+the ASAP7 slow corner with medium effort. The whole design was not
+synthesized in one run, because at about 4.5 million cells it was estimated
+to need 11 GB of memory, and `make synth-ntt` has not been run.
+
+| unit | cells | area | RAM bits | worst slack | measured by |
+| --- | --- | --- | --- | --- | --- |
+| gv_ntt_core | 2,642,596 | not entered | not entered | +44.2 ps | `make synth-gv_ntt_core` |
+| gv_ntt_scale | 1,149,401 | not entered | not entered | -27.1 ps (missed) | `make synth-gv_ntt_scale` |
+| gv_ntt_check | 450,640 | not entered | not entered | +29.4 ps | `make synth-gv_ntt_check` |
+| gv_ntt_store | 11,735 | not entered | not entered | +42.3 ps | `make synth-gv_ntt_store` |
+| gv_ntt_xpose | 8,617 | not entered | not entered | +213.5 ps | `make synth-gv_ntt_xpose` |
+| gv_ntt_fetch | 14,027 | not entered | not entered | +275.1 ps | `make synth-gv_ntt_fetch` |
+| gv_ntt_setup | 21,706 | not entered | not entered | +273.0 ps | `make synth-gv_ntt_setup` |
+| gv_ntt_host | 14,116 | not entered | not entered | +216.1 ps | `make synth-gv_ntt_host` |
+
+The target of every unit is no negative slack at this clock.
+
+### Known issues
+
+These items are open for gv_ntt. Missed targets and checks come first.
+
+- gv_ntt_scale misses the clock alone by 27.1 ps
+  (`make synth-gv_ntt_scale`).
+- The whole design has not been synthesized in one run, so there is no
+  timing of the paths between units.
+- No layout of gv_ntt has been run, neither of the layout build nor unit by
+  unit, and no netlist of it has been checked for equivalence or simulated.
+- `make coverage` does not run on gv_ntt, so its line, branch and cover
+  point figures do not exist.
+- `make formal` proves only the core's reorder buffer and the tile
+  transposer, both bounded at small sizes.
+- `make mutants` plants no fault in gv_ntt.
+- There is no upset campaign for gv_ntt, so the target of at least 99
+  percent correct results over 1,000 upsets has not been measured. Only the
+  directed upset cases of `make test` (ntt_upset_*) inject upsets.
+- `doc/ntt_architecture.rst` (What the design does not protect) lists the
+  flops, the shared read path of the scaling stage, the fetch's per-slot
+  records, the address counters and the job controller's configuration
+  as places where an upset can end in a wrong result reported as good.
