@@ -78,7 +78,9 @@ transform pass.
 The shared library supplies gv_mont_mul (one Montgomery product per cycle,
 latency ``L = CB / 16 + 4``, 24 at 255 bits and 12 at 64 bits), gv_modadd
 (latency 2), gv_ecc_ram (1R1W with Hsiao SEC-DED on every 64-bit word, read
-data three cycles after the read, a write visible one cycle after it),
+data three cycles after the read, and a write that reaches the array one
+cycle late, so a read of the same entry must come two or more cycles after
+it),
 gv_fifo, gv_rst_sync, gv_axi_rd and gv_axi_wr. Cross-unit types are in
 ``gv_ntt_pkg`` and the setup's own commands in ``gv_ntt_setup_pkg``.
 
@@ -476,15 +478,16 @@ Latencies
 Memories
 --------
 
-Every array is a gv_ecc_ram of 72-bit words, four per element at 255 bits
-(288 bits) and one at 64 bits. The sizes are at the default build.
+Every array is a gv_ecc_ram of one element per entry, stored as 72-bit
+code words, four at 255 bits (288 bits) and one at 64 bits. The table
+counts entries at the default build.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - memory
-     - words
+     - entries
    * - gv_ntt_core
      - delay storage, shared buffers of spans 8 to 2,048 and split buffers
        of spans 1, 2 and 4
@@ -517,10 +520,10 @@ Every array is a gv_ecc_ram of 72-bit words, four per element at 255 bits
      - write buffer
      - 1,024
 
-That is 22,696 words or about 6.5 Mbit. Each RAM takes at most one read
-and one write per cycle. The default build has 19 multipliers, of which
-11 are in the core, 6 in the two scaling copies and 2 in the checksums.
-Setup has none of its own.
+That is 22,696 entries of 288 bits or about 6.5 Mbit. Each RAM takes at most
+one read and one write per cycle. The default build has 19 multipliers, of
+which 11 are in the core, 6 in the two scaling copies and 2 in the
+checksums. Setup has none of its own.
 
 Checks and recovery
 -------------------
