@@ -296,7 +296,7 @@ results.
        6), ntt_inverse_n12, ntt_log_max_inverse, ntt_default_split_inverse
        (n = 13 at the default build), and the core testbench in both
        directions at every size (unit_ntt_core_f255_s12 and
-       unit_ntt_core_f64_s6, the other builds in ``make sweep``)
+       unit_ntt_core_f64_s6, the other builds in ``make sweep-ntt``)
    * - NR2
      - Two descriptors posted back to back. Read in 64-byte slots as in
        gv_msm, job 0 lacks its shift_inv and is refused, and job 1 is the
@@ -378,7 +378,7 @@ results.
        so every earlier element has been checked first.
      - ntt_bad_tiles (n = 12 with elements 16 and 960, and n = 10 inverse
        with three bad elements, at SUB_LOG_MAX 6), ntt_sweep_f96_s7 (the
-       case itself, in ``make sweep``), both with the memory model
+       case itself, in ``make sweep-ntt``), both with the memory model
        reordering across IDs, and the fetch's read-order assertion
    * - NR9
      - In pass B a burst of dst answers SLVERR on every read, or another
@@ -402,8 +402,7 @@ results.
        direction or shift is reported beside them.
      - ntt_rate_forward_2_16, ntt_rate_batch_inverse and ntt_rate_latency
        (the second of two identical jobs, PERF_SETUP printed after every
-       job), ntt_back_to_back. The first of these is in the ntt-rate suite. The README does not give the setup times
-       yet.
+       job), ntt_back_to_back. The first of these is in the ntt-rate suite.
 
 The reviewers also recomputed figures of the plan that hold:
 
