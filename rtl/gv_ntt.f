@@ -19,6 +19,9 @@ lib/gv_axi_rd.sv
 lib/gv_axi_wr.sv
 ntt/gv_ntt_regs.sv
 ntt/gv_ntt_desc.sv
+ntt/gv_ntt_job_plan.sv
+ntt/gv_ntt_job_timer.sv
+ntt/gv_ntt_job_ring.sv
 ntt/gv_ntt_job.sv
 ntt/gv_ntt_host.sv
 ntt/gv_ntt_fetch_req.sv

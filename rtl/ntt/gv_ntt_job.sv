@@ -91,24 +91,11 @@ module gv_ntt_job
 
   `include "gv_assert.svh"
 
-  localparam int LOG_MAX = log_max(SUB_LOG_MAX);
   localparam int RECORD_COUNT_BITS = 8;
-  localparam int SLOT_SHIFT = $clog2(NTT_DESC_BYTES);
-  localparam int HALF_BITS = AXI_ADDR_BITS / 2;
 
   // Setup and the units see a request one or more cycles after it is made,
   // so their level outputs are read only this many cycles after it.
   localparam int SETTLE = 4;
-  localparam int SETTLE_BITS = $clog2(SETTLE + 1);
-
-  // RECORD LAYOUT (bit offsets)
-  localparam int REC_STATUS = 0;
-  localparam int REC_REASON = 4;
-  localparam int REC_PASS = 8;
-  localparam int REC_INDEX = 32;
-  localparam int REC_TAG = 64;
-  localparam int REC_RETRIES = 128;
-  localparam int REC_PASSES = 160;
 
   typedef enum logic [4:0] {
     J_IDLE,
@@ -140,6 +127,11 @@ module gv_ntt_job
   logic moved;
 
   assign moved = (state_q != last_state_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_state_q <= J_IDLE;
+    else last_state_q <= state_q;
+  end
 
   // DESCRIPTOR
   logic check_start_q, check_done, check_busy;
@@ -175,104 +167,11 @@ module gv_ntt_job
       .shift_inv_o(shift_inv_o)
   );
 
-  // PASS PLAN
-  function automatic gv_ntt_pkg::pass_cfg_t plan(
-      input pass_id_e id, input logic [AXI_ADDR_BITS-1:0] src_addr,
-      input logic [AXI_ADDR_BITS-1:0] dst_addr, input logic [AXI_ADDR_BITS-1:0] scratch_addr,
-      input logic [gv_ntt_pkg::COUNT_BITS-1:0] elems, input logic [LOG_BITS-1:0] n, input logic inv,
-      input logic shifted);
-    gv_ntt_pkg::pass_cfg_t cfg;
-    logic [LOG_BITS-1:0] log_r, log_c, w_shift;
-    log_r = (n + 1'b1) >> 1;
-    log_c = n >> 1;
-    w_shift = LOG_BITS'(LOG_MAX) - n;
-    cfg = '0;
-    cfg.id = id;
-    cfg.count = elems;
-    cfg.log_n = n;
-    cfg.inverse = inv;
-    cfg.base = BASE_NONE;
-    cfg.exp_mode = EXP_CONCAT;
-    unique case (id)
-      PASS_ONE: begin
-        cfg.first = 1'b1;
-        cfg.src   = src_addr;
-        cfg.dst   = dst_addr;
-        cfg.log_m = n;
-        if (inv) begin
-          cfg.base = BASE_HINV;
-          cfg.scale_output = 1'b1;
-        end else if (shifted) begin
-          cfg.base = BASE_H;
-        end
-      end
-      PASS_A: begin
-        cfg.first = 1'b1;
-        cfg.transpose = 1'b1;
-        cfg.src = src_addr;
-        cfg.dst = dst_addr;
-        cfg.log_x = log_r;
-        cfg.log_y = log_c;
-      end
-      // The row index fills the low bits of a concatenated exponent, also
-      // under base NONE, so the shift is set in every direction.
-      PASS_B: begin
-        cfg.src = dst_addr;
-        cfg.dst = scratch_addr;
-        cfg.log_m = log_r;
-        cfg.exp_shift = log_c;
-        if (inv) begin
-          cfg.base = BASE_W;
-          cfg.scale_output = 1'b1;
-          cfg.exp_mode = EXP_PRODUCT;
-          cfg.w_shift = w_shift;
-          cfg.w_negate = 1'b1;
-        end else if (shifted) begin
-          cfg.base = BASE_H;
-        end
-      end
-      PASS_C: begin
-        cfg.transpose = 1'b1;
-        cfg.src = scratch_addr;
-        cfg.dst = dst_addr;
-        cfg.log_x = log_c;
-        cfg.log_y = log_r;
-      end
-      PASS_D: begin
-        cfg.src = dst_addr;
-        cfg.dst = scratch_addr;
-        cfg.log_m = log_c;
-        cfg.weight_region = (log_c != log_r);
-        if (inv) begin
-          cfg.base = BASE_HINV;
-          cfg.scale_output = 1'b1;
-          cfg.exp_shift = log_r;
-        end else begin
-          cfg.base = BASE_W;
-          cfg.exp_mode = EXP_PRODUCT;
-          cfg.w_shift = w_shift;
-        end
-      end
-      default: begin
-        cfg.transpose = 1'b1;
-        cfg.src = scratch_addr;
-        cfg.dst = dst_addr;
-        cfg.log_x = log_r;
-        cfg.log_y = log_c;
-      end
-    endcase
-    return cfg;
-  endfunction
-
   // RING STATE
-  logic [RING_BITS-1:0] head_q, active_mask_q;
-  logic [AXI_ADDR_BITS-1:0] active_dring_q, active_cring_q;
-  logic [HALF_BITS:0] desc_low_q, record_low_q;
-  logic [AXI_ADDR_BITS-1:0] desc_addr_q, record_addr_q;
-  logic [HALF_BITS-1:0] slot_offset;
+  logic ring_pending, ring_advance;
+  logic [AXI_ADDR_BITS-1:0] desc_addr, record_addr;
+  logic [RECORD_BITS-1:0] record;
   logic desc_error_q;
-
-  assign slot_offset = HALF_BITS'(head_q) << SLOT_SHIFT;
 
   // PASS STATE
   pass_id_e pass_q;
@@ -288,6 +187,23 @@ module gv_ntt_job
   assign next_pass = pass_id_e'(pass_q + 1'b1);
   assign pass_done = fetch_done_i && store_written_i &&
       (pass_cfg_q.transpose ? xpose_done_i : check_done_i);
+
+  gv_ntt_job_plan #(
+      .SUB_LOG_MAX(SUB_LOG_MAX)
+  ) u_plan (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .load_i   (state_q == J_ARM),
+      .pass_i   (pass_q),
+      .src_i    (src),
+      .dst_i    (dst),
+      .scratch_i(scratch),
+      .count_i  (count),
+      .log_n_i  (log_n),
+      .inverse_i(inverse),
+      .coset_i  (coset),
+      .cfg_o    (pass_cfg_q)
+  );
 
   always_comb begin
     if (unit_err_i.ecc) err_reason = NRSN_ECC;
@@ -305,34 +221,51 @@ module gv_ntt_job
   logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q, pass_evt_q;
   logic record_sent_q;
 
+  gv_ntt_job_ring u_ring (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .dring_base_i (dring_base_i),
+      .cring_base_i (cring_base_i),
+      .ring_mask_i  (ring_mask_i),
+      .ring_tail_i  (ring_tail_i),
+      .head_o       (ring_head_o),
+      .pending_o    (ring_pending),
+      .idle_i       (state_q == J_IDLE),
+      .low_i        (state_q == J_ADDR_LOW),
+      .high_i       (state_q == J_ADDR_HIGH),
+      .advance_i    (ring_advance),
+      .desc_addr_o  (desc_addr),
+      .record_addr_o(record_addr),
+      .status_i     (status_q),
+      .reason_i     (reason_q),
+      .pass_i       (fail_pass_q),
+      .index_i      (index_q),
+      .tag_i        (tag),
+      .retries_i    (retries_q),
+      .passes_i     (passes_q),
+      .record_o     (record)
+  );
+
+  assign ring_advance = (state_q == J_RECORD_WAIT) && record_done_i &&
+      !(record_resp_i inside {RESP_SLVERR, RESP_DECERR});
+
   // SETTLE AND TIME-OUT COUNTS
-  // The stall count restarts with every state, so a count left from the
-  // state before can never end the one after it.
-  logic [SETTLE_BITS-1:0] settle_q;
-  logic settled, timed;
-  logic [31:0] stall_q;
-  logic hit_q, timeout_fire;
+  logic settled, timed, timeout_fire;
 
-  assign settled = !moved && (settle_q == SETTLE_BITS'(SETTLE));
   assign timed = (state_q inside {J_RUN, J_STOP, J_FLUSH});
-  assign timeout_fire = hit_q && timed && !moved;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_state_q <= J_IDLE;
-      settle_q <= '0;
-      stall_q <= '0;
-      hit_q <= 1'b0;
-    end else begin
-      last_state_q <= state_q;
-      if (moved) settle_q <= '0;
-      else if (settle_q != SETTLE_BITS'(SETTLE)) settle_q <= settle_q + 1'b1;
-      if (!timed || moved || progress_i) stall_q <= '0;
-      else if (stall_q != '1) stall_q <= stall_q + 1'b1;
-      hit_q <= timed && !moved && !progress_i && (pass_timeout_i != '0) &&
-          (stall_q >= pass_timeout_i);
-    end
-  end
+  gv_ntt_job_timer #(
+      .SETTLE(SETTLE)
+  ) u_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .moved_i       (moved),
+      .timed_i       (timed),
+      .progress_i    (progress_i),
+      .pass_timeout_i(pass_timeout_i),
+      .settled_o     (settled),
+      .fire_o        (timeout_fire)
+  );
 
   // STOP EVENTS
   // Bad input and a write error end the job even while its pass drains for
@@ -346,18 +279,9 @@ module gv_ntt_job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= J_IDLE;
-      head_q <= '0;
-      active_mask_q <= '0;
-      active_dring_q <= '0;
-      active_cring_q <= '0;
-      desc_low_q <= '0;
-      record_low_q <= '0;
-      desc_addr_q <= '0;
-      record_addr_q <= '0;
       desc_error_q <= 1'b0;
       check_start_q <= 1'b0;
       pass_q <= PASS_ONE;
-      pass_cfg_q <= '0;
       retry_q <= 1'b0;
       unclean_q <= 1'b0;
       abort_q <= 1'b0;
@@ -414,17 +338,11 @@ module gv_ntt_job
           index_q  <= bad_index_i;
         end
       end
-      if (state_q == J_ARM)
-        pass_cfg_q <= plan(pass_q, src, dst, scratch, count, log_n, inverse, coset);
 
       unique case (state_q)
         // RING FETCH
         J_IDLE: begin
           abort_q <= 1'b0;
-          active_mask_q <= ring_mask_i;
-          active_dring_q <= dring_base_i;
-          active_cring_q <= cring_base_i;
-          head_q <= head_q & ring_mask_i;
           // A table fault of a build outside a job has no record to carry it.
           if (setup_fault_i && !fault_told_q) begin
             pfault_q <= 1'b1;
@@ -434,14 +352,12 @@ module gv_ntt_job
           // job's own fault pulses also hold the fetch.
           if (enable_i && !halted_i && !pfault_q && !werr_q && tables_ready_i &&
               !(setup_fault_i && !fault_told_q) &&
-              ((head_q & ring_mask_i) != (ring_tail_i & ring_mask_i))) begin
+              ring_pending) begin
             state_q <= J_ADDR_LOW;
           end
         end
 
         J_ADDR_LOW: begin
-          desc_low_q <= {1'b0, active_dring_q[HALF_BITS-1:0]} + {1'b0, slot_offset};
-          record_low_q <= {1'b0, active_cring_q[HALF_BITS-1:0]} + {1'b0, slot_offset};
           desc_error_q <= 1'b0;
           retries_q <= '0;
           passes_q <= '0;
@@ -454,14 +370,6 @@ module gv_ntt_job
         end
 
         J_ADDR_HIGH: begin
-          desc_addr_q <= {
-            active_dring_q[AXI_ADDR_BITS-1:HALF_BITS] + HALF_BITS'(desc_low_q[HALF_BITS]),
-            desc_low_q[HALF_BITS-1:0]
-          };
-          record_addr_q <= {
-            active_cring_q[AXI_ADDR_BITS-1:HALF_BITS] + HALF_BITS'(record_low_q[HALF_BITS]),
-            record_low_q[HALF_BITS-1:0]
-          };
           state_q <= J_DESC_REQ;
         end
 
@@ -711,7 +619,6 @@ module gv_ntt_job
             if (record_resp_i inside {RESP_SLVERR, RESP_DECERR}) begin
               werr_q <= 1'b1;
             end else begin
-              head_q <= (head_q + 1'b1) & active_mask_q;
               done_ok_q <= (status_q == NST_OK);
               done_error_q <= (status_q != NST_OK);
             end
@@ -725,31 +632,15 @@ module gv_ntt_job
     end
   end
 
-  // RECORD BUILD
-  logic [RECORD_BITS-1:0] record;
-
-  always_comb begin
-    record = '0;
-    record[REC_STATUS+:4] = status_q;
-    record[REC_REASON+:4] = reason_q;
-    if (status_q inside {NST_BAD_INPUT, NST_BUFFER_ERROR, NST_WRITE_ERROR, NST_PERM_FAULT}) begin
-      record[REC_PASS+:3] = fail_pass_q;
-    end
-    if (status_q inside {NST_BAD_INPUT, NST_BUFFER_ERROR})
-      record[REC_INDEX+:gv_ntt_pkg::INDEX_BITS] = index_q;
-    if (status_q != NST_DESC_ERROR) record[REC_TAG+:64] = tag;
-    record[REC_RETRIES+:RECORD_COUNT_BITS] = retries_q;
-    record[REC_PASSES+:RECORD_COUNT_BITS]  = passes_q;
-  end
-
+  // RECORD
   assign record_valid_o = (state_q == J_RECORD_REQ) && record_channel_i;
-  assign record_addr_o = record_addr_q;
+  assign record_addr_o = record_addr;
   assign record_data_o = record;
 
   // OUTPUTS
   assign desc_req_valid_o = (state_q == J_DESC_REQ);
   assign desc_req_o.id = NTT_ID_DESC;
-  assign desc_req_o.addr = desc_addr_q;
+  assign desc_req_o.addr = desc_addr;
   assign desc_req_o.len = AXI_LEN_BITS'(NTT_DESC_BEATS - 1);
 
   assign ing_block_o = (state_q != J_RUN);
@@ -768,7 +659,6 @@ module gv_ntt_job
   assign rebuild_o = rebuild_q;
   assign setup_abort_o = setup_abort_q;
 
-  assign ring_head_o = head_q;
   assign busy_o = (state_q != J_IDLE);
   assign done_ok_o = done_ok_q;
   assign done_error_o = done_error_q;
@@ -800,7 +690,6 @@ module gv_ntt_job
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
   `GV_ASSERT(prepare_after_check, prepare_o |-> $past(check_done && (check_reason == NRSN_NONE)))
   `GV_ASSERT(setup_requests_apart, !(prepare_o && rebuild_o))
-  `GV_ASSERT(head_in_ring, busy_o |-> ((head_q & ~active_mask_q) == '0))
   `GV_ASSERT(record_on_record_channel, (state_q == J_RECORD_WAIT) |-> record_channel_i)
   `GV_ASSERT_KNOWN(state_known, state_q)
 
