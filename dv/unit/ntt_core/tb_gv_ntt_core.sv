@@ -80,6 +80,10 @@ module tb_gv_ntt_core;
   elem_t twiddle[$];
   elem_t expected[$];  // outputs of the running pass in natural order
   longint unsigned entered[$];  // cycle in which each element of the pass entered
+  longint unsigned slot_cycles[$];  // cycle of every input slot of the pass
+  longint slot_latency = -1;  // cycles from an input slot to its output slot
+  longint latency;
+  longint unsigned fill;
   int unsigned got;
   longint unsigned in_slots;
   longint unsigned out_slots;
@@ -116,11 +120,29 @@ module tb_gv_ntt_core;
       if (ecc_corrected) fail("no corrected word", "ecc_corrected_o");
       if (tbl_rcorrected || tbl_rlost) fail("a clean table read", "a corrected or lost word");
 
-      if (in_valid) in_slots <= in_slots + 1;
+      if (in_valid) begin
+        in_slots <= in_slots + 1;
+        slot_cycles.push_back(cycle);
+      end
       if (out_valid) begin
         if (out_slots + 1 > in_slots + (in_valid ? 1 : 0))
           fail($sformatf("at most %0d output slots", in_slots), "one more");
         out_slots <= out_slots + 1;
+      end
+
+      // element k of row r leaves in output slot r * M + k + 2M - 1, and
+      // every slot a fixed number of cycles after it came in, whatever the size
+      if (out_valid && pass_open && flush_edges == 0 && out_slots < slot_cycles.size()) begin
+        latency = longint'(cycle - slot_cycles[out_slots]);
+        fill = (longint'(2) << cfg.log_m) - 1;
+        if (slot_latency < 0) slot_latency = latency;
+        else if (latency != slot_latency)
+          fail($sformatf("output slot %0d %0d cycles after its input", out_slots, slot_latency),
+               $sformatf("%0d cycles", latency));
+        if (!out_empty && out_slots != got + fill)
+          fail($sformatf("%s in output slot %0d", position(got), got + fill), $sformatf("slot %0d", out_slots));
+        if (out_empty && out_slots >= fill && out_slots - fill < entered.size())
+          fail($sformatf("%s in output slot %0d", position(int'(out_slots - fill)), out_slots), "an empty slot");
       end
 
       if (flush) flush_edges <= flush_edges + 1;
@@ -312,6 +334,7 @@ module tb_gv_ntt_core;
     out_slots = 0;
     flush_edges = 0;
     entered.delete();
+    slot_cycles.delete();
     quiet = 1'b0;
     pass_open = 1'b1;
     @(posedge clk);
@@ -419,7 +442,8 @@ module tb_gv_ntt_core;
         "end": begin
           stimulus = "final table read-back";
           check_tables();
-          $display("METRIC ntt_core passes %0d elements %0d cycles %0d", passes_run, total_elements, cycle);
+          $display("METRIC ntt_core passes %0d elements %0d cycles %0d latency %0d", passes_run, total_elements,
+               cycle, slot_latency);
           $display("TEST PASSED");
           $finish;
         end
