@@ -23,7 +23,7 @@ def random_vector(fld, size, rng):
 def test_test_prime_rule(bits):
     p = find_test_prime(bits)
     assert p.bit_length() == bits
-    assert two_adicity(p) == TEST_TWO_ADICITY
+    assert two_adicity(p) == TEST_TWO_ADICITY >= ROOT_LOG
     assert galois.is_prime(p)
     k = p >> TEST_TWO_ADICITY
     start = math.isqrt(1 << (2 * (bits - TEST_TWO_ADICITY - 1) + 1)) | 1
@@ -120,6 +120,21 @@ def test_direct_against_galois_matrix():
     assert model.ntt_direct(fld, x) == expected
 
 
+@pytest.mark.parametrize("bits", [64, 255])
+def test_coset_against_galois_matrix(bits):
+    fld = field(bits)
+    gf = galois_field(fld)
+    rng = random.Random(bits + 8)
+    n, size = 3, 8
+    x = random_vector(fld, size, rng)
+    h = gf(rng.randrange(2, fld.p))
+    w = gf(fld.roots[n])
+    forward = gf([[int(h ** j * w ** (j * k)) for j in range(size)] for k in range(size)])
+    inverse = gf([[int(h ** -j * gf(size) ** -1 * w ** (-j * k)) for k in range(size)] for j in range(size)])
+    assert model.ntt_direct(fld, x, False, int(h)) == [int(v) for v in forward @ gf(x)]
+    assert model.ntt_direct(fld, x, True, int(h)) == [int(v) for v in inverse @ gf(x)]
+
+
 @pytest.mark.parametrize("bits", FIELD_BITS)
 @pytest.mark.parametrize("n", [1, 2, 3, 5, 8])
 def test_direct_against_recursion(bits, n):
@@ -136,6 +151,7 @@ def test_direct_against_recursion_largest():
     fld = field(64)
     rng = random.Random(10)
     x = random_vector(fld, 1 << model.DIRECT_LOG_MAX, rng)
+    assert model.ntt_direct(fld, x, False, 5) == model.ntt(fld, x, False, 5)
     assert model.ntt_direct(fld, x, True, 5) == model.ntt(fld, x, True, 5)
     with pytest.raises(ValueError):
         model.ntt_direct(fld, x + x)
@@ -320,6 +336,71 @@ def test_batches_and_limits(bits, n, sub_log_max, batch):
     rng = random.Random(bits + n + batch)
     for inverse in (False, True):
         check_job(field(bits), n, sub_log_max, batch, inverse, True, rng)
+
+
+def dft(fld, x, w):
+    return [sum(v * pow(w, j * k, fld.p) for j, v in enumerate(x)) % fld.p for k in range(len(x))]
+
+
+@pytest.mark.parametrize("n,sub_log_max,batch", [(7, 6, 2), (8, 6, 1)])
+@pytest.mark.parametrize("inverse", [False, True])
+def test_pass_buffers(n, sub_log_max, batch, inverse):
+    fld = field(96)
+    p = fld.p
+    rng = random.Random(n * 10 + inverse)
+    size = 1 << n
+    rows, cols = model.split(n)
+    shift = rng.randrange(2, p)
+    shift_inv = fld.inv(shift)
+    src = random_vector(fld, batch * size, rng)
+    buffers = {"src": list(src), "dst": random_vector(fld, batch * size, rng),
+               "scratch": random_vector(fld, batch * size, rng)}
+    tables = model.factor_tables(fld, 2 * sub_log_max, n, shift, shift_inv)
+    plan = model.pass_plan(n, sub_log_max, inverse, coset=True)
+
+    # roots of the sub-transforms, and the inverse's scaling taken from the plan's table
+    sign = -1 if inverse else 1
+    w_n = pow(fld.roots[n], sign, p)
+    w_r, w_c = pow(w_n, cols, p), pow(w_n, rows, p)
+    scale = [pow(shift_inv, k, p) * pow(2, -n, p) % p for k in range(size)]
+
+    for number, plan_pass in enumerate(plan):
+        before = {name: list(values) for name, values in buffers.items()}
+        model.run_pass(fld, plan_pass, buffers, size, batch, tables)
+        assert buffers["src"] == src
+        assert buffers[plan_pass.reads] == before[plan_pass.reads]
+        for b in range(batch):
+            got = buffers[plan_pass.writes][b * size:(b + 1) * size]
+            x = before[plan_pass.reads][b * size:(b + 1) * size]
+            if number in (0, 4):
+                # R x C to C x R
+                want = [x[cols * j1 + j2] for j2 in range(cols) for j1 in range(rows)]
+            elif number == 2:
+                want = [x[rows * j2 + k1] for k1 in range(rows) for j2 in range(cols)]
+            elif number == 1 and not inverse:
+                want = []
+                for j2 in range(cols):
+                    column = [x[rows * j2 + j1] * pow(shift, cols * j1 + j2, p) % p for j1 in range(rows)]
+                    want += dft(fld, column, w_r)
+            elif number == 1:
+                want = []
+                for j2 in range(cols):
+                    column = dft(fld, x[rows * j2:rows * (j2 + 1)], w_r)
+                    want += [v * pow(w_n, j2 * k1, p) % p for k1, v in enumerate(column)]
+            elif not inverse:
+                want = []
+                for k1 in range(rows):
+                    want += dft(fld, [x[cols * k1 + j2] * pow(w_n, j2 * k1, p) % p for j2 in range(cols)], w_c)
+            else:
+                want = []
+                for k1 in range(rows):
+                    row = dft(fld, x[cols * k1:cols * (k1 + 1)], w_c)
+                    want += [v * scale[k1 + rows * k2] % p for k2, v in enumerate(row)]
+            assert got == want, f"pass {plan_pass.name}, polynomial {b}"
+
+    for b in range(batch):
+        poly = src[b * size:(b + 1) * size]
+        assert buffers["dst"][b * size:(b + 1) * size] == model.ntt_direct(fld, poly, inverse, shift)
 
 
 def test_single_pass_leaves_scratch():
