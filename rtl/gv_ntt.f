@@ -41,6 +41,7 @@ ntt/gv_ntt_store.sv
 ntt/gv_ntt_setup_equal.sv
 ntt/gv_ntt_setup_prod.sv
 ntt/gv_ntt_setup_stream.sv
+ntt/gv_ntt_setup_access.sv
 ntt/gv_ntt_setup_build.sv
 ntt/gv_ntt_setup_scrub.sv
 ntt/gv_ntt_setup.sv

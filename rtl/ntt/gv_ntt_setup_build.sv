@@ -64,8 +64,7 @@ module gv_ntt_setup_build
 
   localparam int LOG_MAX = log_max(SUB_LOG_MAX);
   localparam int TOP_STAGE = SUB_LOG_MAX - 1;
-  localparam int IDX_BITS = (SUB_LOG_MAX + 1 > 10) ? SUB_LOG_MAX + 1 : 10;
-  localparam int BLOCK_BITS = 5;
+  localparam int IDX_BITS = entry_index_bits(SUB_LOG_MAX);
   localparam int OUT_BITS = SUB_LOG_MAX + 1;
   localparam int STALL_BITS = 8;
   localparam int CORE_STALL_BITS = SUB_LOG_MAX + 4;
@@ -127,6 +126,7 @@ module gv_ntt_setup_build
   logic [BLOCK_BITS-1:0] table_blocks;
   logic [1:0] last_table;
   logic [OUT_BITS-1:0] weight_size;
+  logic [BLOCK_BITS-1:0] first_block;
 
   assign is_check = (cmd_q.kind == CMD_CHECK);
   assign is_twiddle = (cmd_q.kind == CMD_TWIDDLE);
@@ -150,8 +150,6 @@ module gv_ntt_setup_build
   logic [BLOCK_BITS-1:0] issue_block_q, issue_m_q;
   logic [IDX_BITS-1:0] issue_j_q;
   logic [IDX_BITS-1:0] rd_index, block_mask;
-  logic [BLOCK_BITS-1:0] copy_d_q;
-  logic [TABLE_ADDR_BITS-1:0] copy_i_q, copy_addr_q, copy_stride_q;
   logic [3:0] fail_seen_q;  // per table of the command
   logic [1:0] fail_unit;
   logic [LOG_BITS:0] scalar_count_q;
@@ -160,9 +158,10 @@ module gv_ntt_setup_build
   logic check_ok_q;
   logic [FIELD_BITS-1:0] c_q, restart_base_q;
 
-  assign rd_index   = is_factor ? IDX_BITS'({table_q, issue_j_q[DIGIT_BITS-1:0]}) : issue_j_q;
+  assign first_block = is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
+  assign rd_index = is_factor ? IDX_BITS'({table_q, issue_j_q[DIGIT_BITS-1:0]}) : issue_j_q;
   assign block_mask = (IDX_BITS'(1) << issue_m_q) - 1'b1;
-  assign fail_unit  = is_factor ? table_q : 2'd0;
+  assign fail_unit = is_factor ? table_q : 2'd0;
 
   // POWERS OF THE BASE
   // Block b of a table multiplies by G_b = base^(2^b). Two slots alternate by
@@ -191,57 +190,76 @@ module gv_ntt_setup_build
   assign has_next_block = (issue_m_q + 1'b1 != table_blocks) || (table_q != last_table);
 
   // OUTSTANDING WORK
-  logic [6:0] reads_q;
-  logic back_valid_q, back_corrected_q, back_lost_q;
-  logic [FIELD_BITS-1:0] back_data_q;
   logic direct_valid_q, direct_take;
   logic [FIELD_BITS-1:0] direct_a_q, direct_b_q;
   prod_kind_e direct_kind_q;
-  logic prod_idle, prod_waiting, prod_arrival, drained, reads_pending;
+  logic prod_idle, prod_waiting, prod_arrival, drained, reads_pending, reads_outstanding;
   logic fail_now, active, stalled, epoch_step, core_lost;
-  logic tbl_re_q, tbl_we_q;
 
-  assign reads_pending = tbl_re_q || (reads_q != '0) || back_valid_q;
   assign drained = !reads_pending && !direct_valid_q && prod_idle;
 
-  // READ-BACK RESPONSES
-  logic resp_mine;
+  // TABLE ACCESS
+  logic attempt_start, read_issue, copy_read, copy_start, copy_last, response;
+  logic back_product, back_lost;
+  logic [FIELD_BITS-1:0] back_data;
+  logic [BLOCK_BITS-1:0] back_block;
+  logic [IDX_BITS-1:0] settled_index, written;
+  logic result_entry, out_write;
+  logic [FIELD_BITS-1:0] result_data, out_data;
+  logic [TABLE_ADDR_BITS-1:0] out_addr, read_addr;
 
-  assign resp_mine = tbl_rvalid_i && (reads_q != '0);
+  assign attempt_start = (state_q == B_START);
+  assign read_issue = (state_q == B_READ) && (rd_index < settled_index);
+  assign read_addr = TABLE_ADDR_BITS'(issue_j_q);
+  assign copy_read = (state_q == B_COPY);
+  assign copy_start = (state_q == B_TAIL) && drained && is_twiddle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      back_valid_q <= 1'b0;
-      back_corrected_q <= 1'b0;
-      back_lost_q <= 1'b0;
-    end else begin
-      back_valid_q <= resp_mine;
-      back_corrected_q <= resp_mine && tbl_rcorrected_i;
-      back_lost_q <= resp_mine && tbl_rlost_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    back_data_q <= tbl_rdata_i;
-  end
-
-  // Replay of the read order, so that every response finds its block and
-  // its copy destination without a tag.
-  logic [BLOCK_BITS-1:0] back_block_q, back_m_q;
-  logic [IDX_BITS-1:0] back_j_q;
-  logic [BLOCK_BITS-1:0] back_d_q;
-  logic [TABLE_ADDR_BITS-1:0] back_i_q;
-  logic back_copy_q;
-  logic back_product, back_copy_write, back_block_end;
-
-  assign back_product = back_valid_q && !back_copy_q && !back_lost_q && !quiet_q;
-  assign back_copy_write = back_valid_q && back_copy_q && !back_lost_q && !quiet_q;
-  assign back_block_end = (back_j_q == (IDX_BITS'(1) << back_m_q) - 1'b1);
+  gv_ntt_setup_access #(
+      .FIELD_BITS (FIELD_BITS),
+      .SUB_LOG_MAX(SUB_LOG_MAX)
+  ) u_access (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (attempt_start),
+      .cmd_i              (cmd_q),
+      .table_i            (table_q),
+      .table_blocks_i     (table_blocks),
+      .quiet_i            (quiet_q),
+      .copy_start_i       (copy_start),
+      .read_i             (read_issue),
+      .read_addr_i        (read_addr),
+      .copy_read_i        (copy_read),
+      .copy_last_o        (copy_last),
+      .reads_pending_o    (reads_pending),
+      .reads_outstanding_o(reads_outstanding),
+      .response_o         (response),
+      .back_product_o     (back_product),
+      .back_data_o        (back_data),
+      .back_block_o       (back_block),
+      .back_lost_o        (back_lost),
+      .settled_index_o    (settled_index),
+      .entry_write_i      (result_entry),
+      .entry_data_i       (result_data),
+      .out_write_i        (out_write),
+      .out_addr_i         (out_addr),
+      .out_data_i         (out_data),
+      .written_o          (written),
+      .ecc_corrected_o    (ecc_corrected_o),
+      .ecc_lost_o         (ecc_lost_o),
+      .tbl_we_o           (tbl_we_o),
+      .tbl_wref_o         (tbl_wref_o),
+      .tbl_wdata_o        (tbl_wdata_o),
+      .tbl_re_o           (tbl_re_o),
+      .tbl_rref_o         (tbl_rref_o),
+      .tbl_rvalid_i       (tbl_rvalid_i),
+      .tbl_rdata_i        (tbl_rdata_i),
+      .tbl_rcorrected_i   (tbl_rcorrected_i),
+      .tbl_rlost_i        (tbl_rlost_i)
+  );
 
   // PRODUCTS
   logic result_valid, result_equal, result_one;
   prod_kind_e result_kind;
-  logic [FIELD_BITS-1:0] result_data;
 
   gv_ntt_setup_prod #(
       .FIELD_BITS(FIELD_BITS)
@@ -249,8 +267,8 @@ module gv_ntt_setup_build
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .entry_valid_i   (back_product),
-      .entry_a_i       (back_data_q),
-      .entry_b_i       (g_q[back_block_q[0]]),
+      .entry_a_i       (back_data),
+      .entry_b_i       (g_q[back_block[0]]),
       .direct_valid_i  (direct_valid_q),
       .direct_a_i      (direct_a_q),
       .direct_b_i      (direct_b_q),
@@ -276,7 +294,7 @@ module gv_ntt_setup_build
       .result_one_o    (result_one)
   );
 
-  logic result_live, result_mismatch, result_entry, result_square, result_scalar;
+  logic result_live, result_mismatch, result_square, result_scalar;
 
   assign result_live = result_valid && !quiet_q;
   assign result_mismatch = result_live && checked && !result_equal;
@@ -294,13 +312,13 @@ module gv_ntt_setup_build
 
   assign active = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});
   assign stalled = (stall_q == '1) || (core_stall_q == '1) || core_lost;
-  assign fail_now = active && (result_mismatch || (back_valid_q && back_lost_q) || stalled);
+  assign fail_now = active && (result_mismatch || back_lost || stalled);
   assign epoch_step = fail_now || (cancel_i && (state_q != B_IDLE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_q <= '0;
-    end else if (!active || prod_arrival || resp_mine || !(prod_waiting || (reads_q != '0))) begin
+    end else if (!active || prod_arrival || response || !(prod_waiting || reads_outstanding)) begin
       stall_q <= '0;
     end else begin
       stall_q <= stall_q + 1'b1;
@@ -310,9 +328,7 @@ module gv_ntt_setup_build
   // CORE STREAM
   logic elems_done;
   logic stream_take, stream_start, stream_pad, stream_release;
-  logic stream_owned, stream_startable, outputs_done, out_write;
-  logic [TABLE_ADDR_BITS-1:0] out_addr;
-  logic [FIELD_BITS-1:0] out_data;
+  logic stream_owned, stream_startable, outputs_done;
 
   assign stream_pad = is_weight && (state_q == B_TAIL);
   assign stream_release = state_q inside {B_FLUSH, B_FAIL, B_CANCEL};
@@ -363,74 +379,11 @@ module gv_ntt_setup_build
     end
   end
 
-  // WRITE SIDE
-  logic [IDX_BITS-1:0] wr_index_q;
-  logic [SETTLE_CYCLES-1:0][IDX_BITS-1:0] settle_q;
-  table_ref_t entry_ref, read_ref, tbl_wref_q, tbl_rref_q;
-  logic [FIELD_BITS-1:0] tbl_wdata_q;
-
-  assign elems_done = (wr_index_q == IDX_BITS'(weight_size));
-
-  always_comb begin
-    entry_ref = '0;
-    unique case (cmd_q.kind)
-      CMD_TWIDDLE: begin
-        entry_ref.table_id = TBL_TWIDDLE;
-        entry_ref.bank = TABLE_BANK_BITS'(TOP_STAGE);
-        entry_ref.addr = TABLE_ADDR_BITS'(wr_index_q);
-      end
-      CMD_FACTOR: begin
-        entry_ref.table_id = TBL_FACTOR;
-        entry_ref.bank = TABLE_BANK_BITS'(cmd_q.group) * TABLE_BANK_BITS'(DIGITS) +
-            TABLE_BANK_BITS'(wr_index_q[DIGIT_BITS+:2]);
-        entry_ref.addr = TABLE_ADDR_BITS'(wr_index_q[DIGIT_BITS-1:0]);
-      end
-      default: begin
-        entry_ref.table_id = TBL_WEIGHT;
-        entry_ref.bank = TABLE_BANK_BITS'(cmd_q.region);
-        entry_ref.addr = TABLE_ADDR_BITS'(wr_index_q);
-      end
-    endcase
-  end
-
-  always_comb begin
-    read_ref = entry_ref;
-    read_ref.addr = TABLE_ADDR_BITS'(issue_j_q);
-    if (is_factor) begin
-      read_ref.bank = TABLE_BANK_BITS'(cmd_q.group) * TABLE_BANK_BITS'(DIGITS) +
-          TABLE_BANK_BITS'(table_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_we_q <= 1'b0;
-    end else begin
-      tbl_we_q <= result_entry || back_copy_write || out_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (result_entry) begin
-      tbl_wref_q  <= entry_ref;
-      tbl_wdata_q <= result_data;
-    end else if (back_copy_write) begin
-      tbl_wref_q  <= '{table_id: TBL_TWIDDLE, bank: TABLE_BANK_BITS'(back_d_q), addr: back_i_q};
-      tbl_wdata_q <= back_data_q;
-    end else begin
-      tbl_wref_q  <= '{table_id: TBL_WEIGHT, bank: TABLE_BANK_BITS'(cmd_q.region), addr: out_addr};
-      tbl_wdata_q <= out_data;
-    end
-  end
-
-  assign tbl_we_o = tbl_we_q;
-  assign tbl_wref_o = tbl_wref_q;
-  assign tbl_wdata_o = tbl_wdata_q;
-  assign tbl_re_o = tbl_re_q;
-  assign tbl_rref_o = tbl_rref_q;
+  // WRITTEN ENTRIES
+  assign elems_done = (written == IDX_BITS'(weight_size));
 
   // CONTROL
-  logic done_q, miss_q, fault_q, ecc_corrected_q, ecc_lost_q;
+  logic done_q, miss_q, fault_q;
   logic [FIELD_BITS-1:0] scalar_a, scalar_b;
   logic scalar_last;
 
@@ -472,10 +425,6 @@ module gv_ntt_setup_build
       issue_block_q <= '0;
       issue_m_q <= '0;
       issue_j_q <= '0;
-      copy_d_q <= '0;
-      copy_i_q <= '0;
-      copy_addr_q <= '0;
-      copy_stride_q <= '0;
       fail_seen_q <= '0;
       scalar_count_q <= '0;
       scalar_done_q <= '0;
@@ -491,59 +440,15 @@ module gv_ntt_setup_build
       direct_a_q <= '0;
       direct_b_q <= '0;
       direct_kind_q <= PROD_ENTRY;
-      tbl_re_q <= 1'b0;
-      tbl_rref_q <= '0;
-      reads_q <= '0;
-      back_block_q <= '0;
-      back_m_q <= '0;
-      back_j_q <= '0;
-      back_d_q <= '0;
-      back_i_q <= '0;
-      back_copy_q <= 1'b0;
-      wr_index_q <= '0;
-      settle_q <= '0;
       done_q <= 1'b0;
       miss_q <= 1'b0;
       fault_q <= 1'b0;
-      ecc_corrected_q <= 1'b0;
-      ecc_lost_q <= 1'b0;
     end else begin
-      tbl_re_q <= 1'b0;
-      done_q <= 1'b0;
-      miss_q <= 1'b0;
+      done_q  <= 1'b0;
+      miss_q  <= 1'b0;
       fault_q <= 1'b0;
-      ecc_corrected_q <= back_valid_q && back_corrected_q;
-      ecc_lost_q <= back_valid_q && back_lost_q;
-
-      // outstanding reads
-      reads_q <= reads_q + 7'(tbl_re_q) - 7'(resp_mine);
-
       // direct slot
       if (direct_take) direct_valid_q <= 1'b0;
-
-      // response replay
-      if (back_valid_q) begin
-        if (back_copy_q) begin
-          if (back_i_q == (TABLE_ADDR_BITS'(1) << back_d_q) - 1'b1) begin
-            back_i_q <= '0;
-            back_d_q <= back_d_q - 1'b1;
-          end else begin
-            back_i_q <= back_i_q + 1'b1;
-          end
-        end else begin
-          if (back_block_end) begin
-            back_j_q <= '0;
-            back_block_q <= back_block_q + 1'b1;
-            back_m_q <= (back_m_q + 1'b1 == table_blocks) ? '0 : back_m_q + 1'b1;
-          end else begin
-            back_j_q <= back_j_q + 1'b1;
-          end
-        end
-      end
-
-      // written entries, and the delay before they may be read back
-      if (result_entry) wr_index_q <= wr_index_q + 1'b1;
-      settle_q <= {settle_q[SETTLE_CYCLES-2:0], wr_index_q};
 
       // powers of the base
       if (result_square) begin
@@ -581,15 +486,9 @@ module gv_ntt_setup_build
         // every attempt starts here, at table_q
         B_START: begin
           quiet_q <= 1'b0;
-          issue_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
-          back_block_q <= is_factor ? BLOCK_BITS'({table_q, 3'b000}) : '0;
+          issue_block_q <= first_block;
           issue_m_q <= '0;
           issue_j_q <= '0;
-          back_m_q <= '0;
-          back_j_q <= '0;
-          back_copy_q <= 1'b0;
-          wr_index_q <= is_factor ? IDX_BITS'({table_q, 8'h00}) : '0;
-          settle_q <= {SETTLE_CYCLES{is_factor ? IDX_BITS'({table_q, 8'h00}) : IDX_BITS'(0)}};
           scalar_done_q <= '0;
           scalar_wait_q <= 1'b0;
           g_valid_q <= '0;
@@ -691,9 +590,7 @@ module gv_ntt_setup_build
         end
 
         B_READ: begin
-          if (rd_index < settle_q[SETTLE_CYCLES-1]) begin
-            tbl_re_q   <= 1'b1;
-            tbl_rref_q <= read_ref;
+          if (read_issue) begin
             if (issue_j_q == block_mask) begin
               issue_j_q <= '0;
               issue_block_q <= issue_block_q + 1'b1;
@@ -714,16 +611,7 @@ module gv_ntt_setup_build
         B_TAIL: begin
           if (drained) begin
             unique case (cmd_q.kind)
-              CMD_TWIDDLE: begin
-                back_copy_q <= 1'b1;
-                back_d_q <= BLOCK_BITS'(TOP_STAGE - 1);
-                back_i_q <= '0;
-                copy_d_q <= BLOCK_BITS'(TOP_STAGE - 1);
-                copy_i_q <= '0;
-                copy_addr_q <= '0;
-                copy_stride_q <= TABLE_ADDR_BITS'(2);
-                state_q <= B_COPY;
-              end
+              CMD_TWIDDLE: state_q <= B_COPY;
               CMD_WEIGHT: begin
                 if (outputs_done) state_q <= B_FLUSH;
               end
@@ -732,24 +620,8 @@ module gv_ntt_setup_build
           end
         end
 
-        // stage d < TOP_STAGE holds the even-step entries of the top stage
         B_COPY: begin
-          tbl_re_q <= 1'b1;
-          tbl_rref_q <= '{
-              table_id: TBL_TWIDDLE,
-              bank: TABLE_BANK_BITS'(TOP_STAGE),
-              addr: copy_addr_q
-          };
-          if (copy_i_q == (TABLE_ADDR_BITS'(1) << copy_d_q) - 1'b1) begin
-            copy_i_q <= '0;
-            copy_addr_q <= '0;
-            copy_stride_q <= copy_stride_q << 1;
-            copy_d_q <= copy_d_q - 1'b1;
-            if (copy_d_q == '0) state_q <= B_COPY_END;
-          end else begin
-            copy_i_q <= copy_i_q + 1'b1;
-            copy_addr_q <= copy_addr_q + copy_stride_q;
-          end
+          if (copy_last) state_q <= B_COPY_END;
         end
 
         B_COPY_END: begin
@@ -805,22 +677,11 @@ module gv_ntt_setup_build
   assign check_ok_o = check_ok_q;
   assign miss_o = miss_q;
   assign fault_o = fault_q;
-  assign ecc_corrected_o = ecc_corrected_q;
-  assign ecc_lost_o = ecc_lost_q;
 
   // ASSERTIONS
-  `GV_ASSERT_KNOWN(build_tbl_we_known, tbl_we_o)
-  `GV_ASSERT_KNOWN(build_tbl_re_known, tbl_re_o)
-  `GV_ASSERT(build_reads_bounded, reads_q < 7'd64)
-  `GV_ASSERT(
-      build_power_of_block,
-      back_product |-> g_valid_q[back_block_q[0]] && (g_block_q[back_block_q[0]] == back_block_q))
-  `GV_ASSERT(build_one_write_source, $onehot0({result_entry, back_copy_write, out_write}))
-  `GV_ASSERT(
-      build_entry_in_range,
-      result_entry && !is_factor |-> (wr_index_q < (is_twiddle ? IDX_BITS'(1 << TOP_STAGE) : IDX_BITS'(weight_size))))
-  `GV_ASSERT(build_factor_in_range,
-             result_entry && is_factor |-> (wr_index_q[DIGIT_BITS+:2] <= last_table))
+  `GV_ASSERT(build_power_of_block,
+             back_product |-> g_valid_q[back_block[0]] && (g_block_q[back_block[0]] == back_block))
+  `GV_ASSERT(build_copy_twiddle, copy_read || copy_start |-> is_twiddle)
   `GV_ASSERT(build_quiet_idle, (state_q == B_IDLE) |-> !tbl_re_o && !tbl_we_o && !build_valid_o)
   `GV_ASSERT(build_weight_size, is_weight && (state_q == B_SCALAR) |-> (cmd_q.log_m != '0))
   `GV_ASSERT(build_size_range, (state_q == B_START) |-> (int'(log_n_i) <= LOG_MAX))

@@ -34,4 +34,12 @@ package gv_ntt_setup_pkg;
 
   localparam int SETTLE_CYCLES = 4;  // table write to a read of the same word
 
+  // BUILD INDICES
+  localparam int BLOCK_BITS = 5;  // block of a table, and the power of its base
+
+  // An entry index covers a twiddle table, a weight region or three factor tables.
+  function automatic int entry_index_bits(int sub_log_max);
+    return (sub_log_max + 1 > 10) ? sub_log_max + 1 : 10;
+  endfunction
+
 endpackage
