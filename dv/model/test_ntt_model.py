@@ -358,7 +358,7 @@ def test_pass_buffers(n, sub_log_max, batch, inverse):
     tables = model.factor_tables(fld, 2 * sub_log_max, n, shift, shift_inv)
     plan = model.pass_plan(n, sub_log_max, inverse, coset=True)
 
-    # roots of the sub-transforms, and the inverse's scaling taken from the plan's table
+    # sub-transform roots, inverse output scaling
     sign = -1 if inverse else 1
     w_n = pow(fld.roots[n], sign, p)
     w_r, w_c = pow(w_n, cols, p), pow(w_n, rows, p)
