@@ -154,19 +154,23 @@ module gv_ntt_setup
 
   top_state_e state_q;
   setup_cmd_t cmd_q, next_cmd;
-  logic cmd_valid_q;
-  logic job_pending, need_build, need_any;
+  logic cmd_valid_q, fault_q;
+  logic job_turn, job_pending, need_build, need_any, nothing_to_build;
   logic [1:0] eval_count_q;
 
+  // A held fault stops the job's builds and checks until the next prepare,
+  // but the stage twiddles and the tables of w are still rebuilt whenever
+  // they are invalid. Otherwise no descriptor could be fetched to clear it.
+  assign job_turn = job_valid_q && !fault_q;
   assign job_pending = job_valid_q && (check_pending_q || eval_pending_q);
 
   always_comb begin
     next_cmd = '0;
     next_cmd.inverse = job_inverse_q;
     need_build = 1'b1;
-    if (job_valid_q && check_pending_q) begin
+    if (job_turn && check_pending_q) begin
       next_cmd.kind = CMD_CHECK;
-    end else if (job_valid_q && eval_pending_q) begin
+    end else if (job_turn && eval_pending_q) begin
       need_build = 1'b0;
     end else if (!twiddle_valid_q) begin
       next_cmd.kind = CMD_TWIDDLE;
@@ -174,19 +178,19 @@ module gv_ntt_setup
       next_cmd.kind = CMD_FACTOR;
       next_cmd.group = GROUP_W;
       next_cmd.all_digits = 1'b1;
-    end else if (job_valid_q && !h_ok) begin
+    end else if (job_turn && !h_ok) begin
       next_cmd.kind = CMD_FACTOR;
       next_cmd.group = GROUP_H;
       next_cmd.all_digits = 1'b1;
-    end else if (job_valid_q && !hinv_ok) begin
+    end else if (job_turn && !hinv_ok) begin
       next_cmd.kind = CMD_FACTOR;
       next_cmd.group = GROUP_HINV;
       next_cmd.all_digits = !hinv_high_ok;
-    end else if (job_valid_q && !region0_ok) begin
+    end else if (job_turn && !region0_ok) begin
       next_cmd.kind   = CMD_WEIGHT;
       next_cmd.log_m  = size0;
       next_cmd.region = 1'b0;
-    end else if (job_valid_q && !region1_ok) begin
+    end else if (job_turn && !region1_ok) begin
       next_cmd.kind   = CMD_WEIGHT;
       next_cmd.log_m  = size1;
       next_cmd.region = 1'b1;
@@ -196,6 +200,7 @@ module gv_ntt_setup
   end
 
   assign need_any = need_build || job_pending;
+  assign nothing_to_build = fault_q ? !need_build : !need_any;
 
   // BUILDER
   logic build_busy, build_done, build_check_ok, build_miss, build_fault;
@@ -267,7 +272,7 @@ module gv_ntt_setup
   logic [FIELD_BITS-1:0] scrub_wdata;
 
   assign scrub_allow = scrub_enable_i && !pass_active_i && (state_q == T_IDLE) && !build_busy &&
-      (!need_any || fault_o) && !host_event;
+      nothing_to_build && !host_event;
   assign scrub_valid = {weight_valid_q, factor_valid_q, {SUB_LOG_MAX{twiddle_valid_q}}};
 
   gv_ntt_setup_scrub #(
@@ -305,7 +310,7 @@ module gv_ntt_setup
   assign tbl_rref_o = build_busy ? build_rref : scrub_rref;
 
   // CONTROL
-  logic fault_q, miss_q, shift_done_q, shift_ok_q, corrected_q, lost_q;
+  logic miss_q, shift_done_q, shift_ok_q, corrected_q, lost_q;
   logic session_q;
   logic [31:0] session_cycles_q, setup_cycles_q;
   logic done_taken;
@@ -354,8 +359,7 @@ module gv_ntt_setup
 
       // setup time, from reset, prepare or rebuild to the last table built
       if (session_q && (session_cycles_q != '1)) session_cycles_q <= session_cycles_q + 1'b1;
-      if (session_q && (state_q == T_IDLE) && !build_busy && (!need_any || fault_q) &&
-          !host_event) begin
+      if (session_q && (state_q == T_IDLE) && !build_busy && nothing_to_build && !host_event) begin
         session_q <= 1'b0;
         setup_cycles_q <= session_cycles_q;
       end
@@ -373,8 +377,8 @@ module gv_ntt_setup
 
       unique case (state_q)
         T_IDLE: begin
-          if (!build_busy && !scrub_busy && !pass_active_i && !fault_q && !host_event) begin
-            if (job_valid_q && !check_pending_q && eval_pending_q) begin
+          if (!build_busy && !scrub_busy && !pass_active_i && !host_event) begin
+            if (job_turn && !check_pending_q && eval_pending_q) begin
               eval_count_q <= '0;
               state_q <= T_EVAL;
             end else if (need_build) begin
@@ -540,6 +544,7 @@ module gv_ntt_setup
       setup_weight_range,
       tbl_we_o && tbl_wref_o.table_id == TBL_WEIGHT |-> (tbl_wref_o.bank < 2) && (int'(tbl_wref_o.addr) < (M_MAX >> tbl_wref_o.bank)))
   `GV_ASSERT(setup_ready_tables, ready_o |-> tables_ready_o)
+  `GV_ASSERT(setup_fault_builds_reset_tables, cmd_valid_q && fault_q |-> !job_cmd)
   `GV_ASSERT(
       setup_check_before_build,
       (state_q == T_LAUNCH) && job_valid_q && job_coset_q && (cmd_q.kind != CMD_CHECK) && job_cmd |-> !check_pending_q)
