@@ -372,7 +372,8 @@ rebuild before a retry invalidates every table the prepared job uses.
 
 gv_ntt_setup_build makes a table of powers by doubling. Block ``b`` of a
 table multiplies the entries already written, read back through the table
-bus, by ``G_b = base^(2^b)``. For W and the twiddles ``G_b`` is a root of
+bus, by ``G_b = base^(2^b)``. Its table bus side (entry addresses, write
+back, read back and the stage copy) is gv_ntt_setup_access. For W and the twiddles ``G_b`` is a root of
 unity from ``gv_ntt_field_pkg``, and for H, HINV and the weights it comes
 from a squaring chain through the same products. The twiddle build makes
 the top stage and copies every even-step entry down to the stages below. A
@@ -392,6 +393,9 @@ output for ``16 * M_MAX`` cycles or goes idle while it holds slots. A
 failed attempt drops what it has in flight (an epoch number in the product
 tag marks stale results) and restarts at its own table. A second failure
 of the same table sets ``fault``, which only the next prepare clears.
+While it is held, setup builds nothing for a job but still rebuilds invalid
+stage twiddles and ``w`` tables, because the ring fetches the descriptor
+whose prepare clears the fault only when ``TABLES_READY`` is set.
 
 The scrubber (gv_ntt_setup_scrub) reads one word of a valid table every
 ``SCRUB_INTERVAL`` cycles while setup has nothing to build and no pass is
