@@ -373,11 +373,12 @@ rebuild before a retry invalidates every table the prepared job uses.
 gv_ntt_setup_build makes a table of powers by doubling. Block ``b`` of a
 table multiplies the entries already written, read back through the table
 bus, by ``G_b = base^(2^b)``. Its table bus side (entry addresses, write
-back, read back and the stage copy) is gv_ntt_setup_access. For W and the twiddles ``G_b`` is a root of
-unity from ``gv_ntt_field_pkg``, and for H, HINV and the weights it comes
-from a squaring chain through the same products. The twiddle build makes
-the top stage and copies every even-step entry down to the stages below. A
-read-back waits four cycles after the write of the same word.
+back, read back and the stage copy) is gv_ntt_setup_access. For W and the
+twiddles ``G_b`` is a root of unity from ``gv_ntt_field_pkg``, and for H,
+HINV and the weights it comes from a squaring chain through the same
+products. The twiddle build makes the top stage and copies every even-step
+entry down to the stages below. A read-back waits four cycles after the
+write of the same word.
 
 Every product goes through the scaling stage's build port. An entry is
 written only when both copies agree, and the shift check passes only when
