@@ -332,9 +332,12 @@ module gv_ntt_fetch_land
   queue_entry_t queue_in, queue_out;
   logic queue_ready;
 
+  // A lost word is queued as zero, because its raw value can be at or above
+  // p and the products downstream take reduced operands only. The pass then
+  // fails on the loss.
   assign meta_out = meta_q[READ_LATENCY-1];
   assign queue_in = '{
-          data: ram_rdata,
+          data: ram_lost ? '0 : ram_rdata,
           bad: meta_out.bad,
           bus_error: meta_out.bus_error,
           last: meta_out.last
