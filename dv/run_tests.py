@@ -8,6 +8,7 @@ import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -103,6 +104,24 @@ def generate(path, case, work, handle):
     return gen.returncode == 0
 
 
+def simulate(cmd, handle, timeout):
+    """Exit code and CPU seconds of the simulator, or None for the code after a time-out."""
+    process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    # wait4 rather than wait, since only it gives the CPU time of this one child
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    timer.cancel()
+    return None if expired.is_set() else process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def run_case(path, case, out, simulator, timeout):
     work = out / case["name"]
     work.mkdir(parents=True, exist_ok=True)
@@ -110,22 +129,21 @@ def run_case(path, case, out, simulator, timeout):
     start = time.time()
     with log.open("w") as handle:
         if not generate(path, case, work, handle):
-            return case["name"], False, "case generation failed", time.time() - start
+            return case["name"], False, "case generation failed", time.time() - start, 0.0
         cmd = sim_command(case, path, work, simulator)
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
-        try:
-            sim = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return case["name"], False, f"no result within {timeout} s", time.time() - start
+        code, cpu = simulate(cmd, handle, timeout)
+        if code is None:
+            return case["name"], False, f"no result within {timeout} s", time.time() - start, cpu
     text = log.read_text(errors="replace")
     lines = [line.strip() for line in text.splitlines()]
-    passed = sim.returncode == 0 and any(line in PASS_MARKS for line in lines)
+    passed = code == 0 and any(line in PASS_MARKS for line in lines)
     passed = passed and not any(line.startswith("TEST FAILED") for line in lines)
     detail = next((line for line in lines if line.startswith(("TEST FAILED", "FAIL", "%Error", "Error"))), "")
     if not passed and not detail:
-        detail = f"exit {sim.returncode}, no pass line"
-    return case["name"], passed, detail, time.time() - start
+        detail = f"exit {code}, no pass line"
+    return case["name"], passed, detail, time.time() - start, cpu
 
 
 def main():
@@ -151,16 +169,19 @@ def main():
     # Longest cases first, so that they do not start last
     cases.sort(key=lambda item: -item[1].get("cost", 1))
     results = []
+    total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_case, path, case, out, args.sim, args.timeout) for path, case in cases]
         for future in concurrent.futures.as_completed(futures):
-            name, passed, detail, seconds = future.result()
+            name, passed, detail, seconds, cpu = future.result()
             results.append((name, passed, detail))
+            total_cpu += cpu
             if passed:
                 state = "PASS" if name not in known else "PASS (listed as a known issue)"
             else:
                 state = "KNOWN" if name in known else "FAIL"
-            print(f"{state:6} {name} ({seconds:.0f} s) {detail if not passed else ''}".rstrip(), flush=True)
+            print(f"{state:6} {name} ({seconds:.0f} s, {cpu:.0f} s CPU) {detail if not passed else ''}".rstrip(),
+                  flush=True)
             for line in (out / name / "run.log").read_text(errors="replace").splitlines():
                 if line.startswith(("RATE", "SETUP", "REDUCE", "INVERTER", "METRIC")):
                     print(f"       {line}")
@@ -170,6 +191,7 @@ def main():
     passed = [name for name, ok, _ in results if ok]
     if known_failed:
         print(f"known issues, failing as listed in {KNOWN.relative_to(ROOT)}: {', '.join(sorted(known_failed))}")
+    print(f"simulator CPU time: {total_cpu:.0f} s")
     print(f"summary: {len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
