@@ -26,19 +26,27 @@ curves-check:
 ntt-fields-check:
 	$(PYTHON) dv/model/gen_ntt_fields.py --check
 
-lint-verilator:
-	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(RTL_F) --top-module gv_msm
-	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(RTL_F) syn/gv_msm_f96.sv --top-module gv_msm_f96
+lint-verilator: lint-verilator-gv_msm lint-verilator-gv_msm_f96
 
-lint-slang:
-	slang -q $(LINT_INC) -F $(RTL_F) --top gv_msm
-	slang -q $(LINT_INC) -F $(RTL_F) syn/gv_msm_f96.sv --top gv_msm_f96
+lint-slang: lint-slang-gv_msm lint-slang-gv_msm_f96
 
-lint-ntt: ntt-fields-check
-	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(NTT_F) --top-module gv_ntt
-	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(NTT_F) syn/gv_ntt_f64.sv --top-module gv_ntt_f64
-	slang -q $(LINT_INC) -F $(NTT_F) --top gv_ntt
-	slang -q $(LINT_INC) -F $(NTT_F) syn/gv_ntt_f64.sv --top gv_ntt_f64
+lint-ntt: ntt-fields-check lint-verilator-gv_ntt lint-verilator-gv_ntt_f64 lint-slang-gv_ntt lint-slang-gv_ntt_f64
+
+# One target per build and linter, so that make -j runs them side by side
+LINT_TOPS := gv_msm gv_msm_f96 gv_ntt gv_ntt_f64
+LINT_F_gv_msm := $(RTL_F)
+LINT_F_gv_msm_f96 := $(RTL_F) syn/gv_msm_f96.sv
+LINT_F_gv_ntt := $(NTT_F)
+LINT_F_gv_ntt_f64 := $(NTT_F) syn/gv_ntt_f64.sv
+VERILATOR_LINTS := $(addprefix lint-verilator-,$(LINT_TOPS))
+SLANG_LINTS := $(addprefix lint-slang-,$(LINT_TOPS))
+.PHONY: $(VERILATOR_LINTS) $(SLANG_LINTS)
+
+$(VERILATOR_LINTS): lint-verilator-%:
+	verilator --lint-only -Wall $(LINT_INC) rtl/lint.vlt -F $(LINT_F_$*) --top-module $*
+
+$(SLANG_LINTS): lint-slang-%:
+	slang -q $(LINT_INC) -F $(LINT_F_$*) --top $*
 
 # SIMULATION
 test:
