@@ -202,8 +202,8 @@ module gv_ntt_fetch
   assign bad_index_o = bad_index_q;
 
   // ERRORS
-  // A lost word read while the pass is stopping belongs to an element that
-  // is never admitted, so it is not reported.
+  // A word decoded while the pass is stopping belongs to an element that is
+  // never admitted, so neither its loss nor its correction is reported.
   logic ecc_lost_q, ecc_corrected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,7 +212,7 @@ module gv_ntt_fetch
       ecc_corrected_q <= 1'b0;
     end else begin
       ecc_lost_q <= ecc_lost && !halt && !flush_i;
-      ecc_corrected_q <= ecc_corrected;
+      ecc_corrected_q <= ecc_corrected && !halt && !flush_i;
     end
   end
 
