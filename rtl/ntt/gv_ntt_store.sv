@@ -338,7 +338,8 @@ module gv_ntt_store
         all_in_q <= 1'b0;
         written_q <= 1'b0;
       end else begin
-        if (b_valid_q && (b_resp_q inside {gv_pkg::RESP_SLVERR, gv_pkg::RESP_DECERR})) werr_q <= 1'b1;
+        if (b_valid_q && (b_resp_q inside {gv_pkg::RESP_SLVERR, gv_pkg::RESP_DECERR}))
+          werr_q <= 1'b1;
         all_in_q <= active_q && (received_q == total_q);
         if (all_in_q && (used_q == '0) && (open_q == '0) && !b_valid_q) written_q <= 1'b1;
       end
@@ -366,11 +367,14 @@ module gv_ntt_store
   assign written_o = written_q;
   assign werr_o = werr_q;
   assign aw_valid_o = aw_valid_q;
-  assign aw_addr_o = aw_addr_q;
-  assign aw_len_o = gv_pkg::AXI_LEN_BITS'(aw_beats_q - 1'b1);
+
+  // The burst fields come from flops without reset, so they are held at zero
+  // while their valid is low.
+  assign aw_addr_o = aw_valid_q ? aw_addr_q : '0;
+  assign aw_len_o = aw_valid_q ? gv_pkg::AXI_LEN_BITS'(aw_beats_q - 1'b1) : '0;
   assign w_valid_o = skid_valid;
   assign w_data_o = gv_pkg::AXI_DATA_BITS'(skid_data);
-  assign w_last_o = skid_last;
+  assign w_last_o = skid_valid && skid_last;
   assign ecc_corrected_o = ecc_corrected_q;
 
   always_comb begin
@@ -385,6 +389,7 @@ module gv_ntt_store
 
   `GV_ASSERT_KNOWN(store_control_known, {start_i, flush_i, stop_i, reserve_i, in_valid_i, b_valid_i
                    })
+  `GV_ASSERT_KNOWN(store_fields_known, {aw_valid_o, aw_addr_o, aw_len_o, w_valid_o, w_last_o})
   `GV_ASSERT_HANDSHAKE(store_aw, aw_valid_o, aw_ready_i, {aw_addr_o, aw_len_o})
   `GV_ASSERT_HANDSHAKE(store_w, w_valid_o, w_ready_i, {w_data_o, w_last_o})
   `GV_ASSERT(store_burst_length,
