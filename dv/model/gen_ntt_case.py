@@ -12,6 +12,9 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
   wrerr LO HI RESP                      write beats in [LO, HI) answer RESP, and are not stored
                                         unless RESP is EXOKAY
   stall ADDR NTH CYCLES                 read NTH (from 1) of the burst at ADDR is held CYCLES more
+                                        (a case names the array and element, or desc and the slot)
+  wstall ADDR CYCLES                    the response of the next write burst at ADDR is CYCLES late
+                                        (a case names the array and element, or record and the slot)
   timeout VALUE                         PASS_TIMEOUT written before every phase
   rings DRING CRING                     ring bases of the phases that follow
   scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before every phase
@@ -89,7 +92,8 @@ RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]
 # Upset targets of the testbench, by name
 UPSET_TARGETS = {
     "landing": 0, "tile": 1, "delay": 2, "reorder": 3, "twiddle": 4, "factor": 5, "weight": 6,
-    "wbuf": 7, "scale_delay": 8, "check_lane": 9, "factor_w": 10, "core_mul": 16,
+    "wbuf": 7, "scale_delay": 8, "check_lane": 9, "factor_w": 10, "twiddle_build": 11,
+    "factor_w_build": 12, "core_mul": 16,
     "scale_data_mul": 17, "scale_factor_mul": 18, "check_mul": 19, "check_lane_mul": 20,
     "scale_out_mul": 21,
 }
@@ -441,9 +445,17 @@ class Case:
     def stalls(self, phase):
         for stall in phase.get("stalls", []):
             seq = stall["job"]
-            base = ARRAY_REGION + seq * JOB_STRIDE + {"src": 0, "dst": 1, "scratch": 2}[stall["array"]] * ARRAY_STRIDE
-            addr = base + stall["index"] * ELEM_BYTES
-            self.emit("stall", f"{addr:x}", stall.get("nth", 1), stall["cycles"])
+            if stall["array"] == "desc":
+                addr = DRING_BASE + stall["index"] * SLOT_BYTES
+            elif stall["array"] == "record":
+                addr = CRING_BASE + stall["index"] * SLOT_BYTES
+            else:
+                base = ARRAY_REGION + seq * JOB_STRIDE + {"src": 0, "dst": 1, "scratch": 2}[stall["array"]] * ARRAY_STRIDE
+                addr = base + stall["index"] * ELEM_BYTES
+            if stall.get("write") or stall["array"] == "record":
+                self.emit("wstall", f"{addr:x}", stall["cycles"])
+            else:
+                self.emit("stall", f"{addr:x}", stall.get("nth", 1), stall["cycles"])
 
 
 def main():

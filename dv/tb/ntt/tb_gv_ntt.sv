@@ -293,6 +293,12 @@ module tb_gv_ntt;
     return 1'b0;
   endfunction
 
+  // A record expected as PERM_FAULT with reason TIMEOUT may follow a drain that timed out.
+  function automatic bit timed_out_drain(input int seq);
+    return job_checked[seq] && rec_mask[seq][0] &&
+        rec_want[seq*REC_CHECKED][7:0] == {4'(header("RSN_TIMEOUT")), 4'(header("ST_PERM_FAULT"))};
+  endfunction
+
   function automatic bit is_base(input int seq, input longint unsigned addr);
     foreach (region_seq[i]) if (region_seq[i] == seq && region_lo[i] == addr) return 1'b1;
     return 1'b0;
@@ -424,12 +430,21 @@ module tb_gv_ntt;
         automatic longint unsigned last = addr + (u_harness.m_awlen + 1) * BEAT_BYTES - 1;
         if (current_seq < 0) mismatch($sformatf("write at %h with no job running", addr));
         else if (u_harness.m_awid == 0) begin
-          if (writes_open != 0)
-            mismatch($sformatf("job %0d record written with %0d data write bursts unanswered",
-                               current_seq, writes_open));
-          if (read_len[1].size() + read_len[2].size() != 0)
-            mismatch($sformatf("job %0d record written with %0d array reads in flight", current_seq,
-                               read_len[1].size() + read_len[2].size()));
+          // After a drain or flush that timed out, the record does not wait for the drain, and
+          // only a data burst between its address and its last beat is out of order.
+          if (timed_out_drain(current_seq)) begin
+            foreach (u_harness.writes[i])
+              if (u_harness.writes[i].id != 0)
+                mismatch($sformatf("job %0d record written inside the data burst at %h",
+                                   current_seq, u_harness.writes[i].addr));
+          end else begin
+            if (writes_open != 0)
+              mismatch($sformatf("job %0d record written with %0d data write bursts unanswered",
+                                 current_seq, writes_open));
+            if (read_len[1].size() + read_len[2].size() != 0)
+              mismatch($sformatf("job %0d record written with %0d array reads in flight",
+                                 current_seq, read_len[1].size() + read_len[2].size()));
+          end
           if (addr != cring_base + current_slot * REC_SLOT)
             mismatch($sformatf("job %0d record written at %h, its slot is at %h", current_seq, addr,
                                cring_base + current_slot * REC_SLOT));
@@ -904,6 +919,10 @@ module tb_gv_ntt;
         "stall": begin
           code = $fscanf(fd, "%h %d %d", a0, n0, n1);
           u_harness.u_mem.add_stall(a0, n0, n1);
+        end
+        "wstall": begin
+          code = $fscanf(fd, "%h %d", a0, a1);
+          u_harness.add_write_hold(a0, a1);
         end
         "timeout": begin
           code = $fscanf(fd, "%h", timeout_value);

@@ -112,24 +112,36 @@ module tb_ntt_harness
 
   // READ SIDE
   // The memory model takes a descriptor read as two beats on ID 0, as the MSM fetches it. The
-  // engine's four-beat descriptor read is therefore passed on ID 1, which no array read uses
-  // while a descriptor is fetched, and its RID is put back from a queue kept in burst order.
-  logic [AXI_ID_BITS-1:0] mem_arid, mem_rid;
-  logic [AXI_ID_BITS-1:0] shared_head;
-  logic [AXI_ID_BITS-1:0] shared_ids[$];
+  // engine's four-beat descriptor read is therefore passed on array ID 1 or 2, whichever has no
+  // burst open, because a read that outlived a timed-out drain may still hold one of them. Each
+  // array ID keeps the engine's own IDs of its bursts in order, to put RID back.
+  logic [AXI_ID_BITS-1:0] mem_arid, mem_rid, desc_lane;
+  logic [AXI_ID_BITS-1:0] lane_head[3];
+  logic [AXI_ID_BITS-1:0] lane_ids[3][$];
+  logic [2:0] lane_open;
 
-  assign mem_arid = (m_arid == ID_DESC_READ) ? 4'd1 : m_arid;
-  assign m_rid = (mem_rid == 4'd1) ? shared_head : mem_rid;
+  assign desc_lane = (lane_open[1] && !lane_open[2]) ? 4'd2 : 4'd1;
+  assign mem_arid = (m_arid == ID_DESC_READ) ? desc_lane : m_arid;
+  assign m_rid = (mem_rid == 4'd1 || mem_rid == 4'd2) ? lane_head[mem_rid] : mem_rid;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shared_ids.delete();
-      shared_head <= 4'd1;
+      for (int lane = 0; lane < 3; lane++) begin
+        lane_ids[lane].delete();
+        lane_head[lane] <= 4'(lane);
+      end
+      lane_open <= '0;
     end else begin
-      if (m_rvalid && m_rready && m_rlast && mem_rid == 4'd1 && shared_ids.size() > 0)
-        void'(shared_ids.pop_front());
-      if (m_arvalid && m_arready && mem_arid == 4'd1) shared_ids.push_back(m_arid);
-      shared_head <= shared_ids.size() > 0 ? shared_ids[0] : 4'd1;
+      if (m_rvalid && m_rready && m_rlast && (mem_rid == 4'd1 || mem_rid == 4'd2) &&
+          lane_ids[mem_rid].size() > 0)
+        void'(lane_ids[mem_rid].pop_front());
+      if (m_arvalid && m_arready && (mem_arid == 4'd1 || mem_arid == 4'd2))
+        lane_ids[mem_arid].push_back(m_arid);
+      for (int lane = 1; lane < 3; lane++) begin
+        lane_head[lane] <= lane_ids[lane].size() > 0 ? lane_ids[lane][0] : 4'(lane);
+        lane_open[lane] <= lane_ids[lane].size() > 0;
+      end
+      lane_open[0] <= 1'b0;
     end
   end
 
@@ -193,6 +205,9 @@ module tb_ntt_harness
   longint unsigned werr_hi[MAX_WRITE_ERRORS];
   logic [1:0] werr_resp[MAX_WRITE_ERRORS];
   int werr_count = 0;
+  longint unsigned hold_addr[MAX_WRITE_ERRORS];
+  longint unsigned hold_cycles[MAX_WRITE_ERRORS];
+  int hold_count = 0;
   int protocol_errors = 0;
   longint unsigned cycle = 0;
 
@@ -204,6 +219,27 @@ module tb_ntt_harness
     werr_hi[werr_count]   = hi;
     werr_resp[werr_count] = resp;
     werr_count++;
+  endfunction
+
+  // The response of the next write burst at ADDR comes CYCLES later than usual, and the bursts
+  // after it wait behind it.
+  function automatic void add_write_hold(input longint unsigned addr, input longint unsigned cycles);
+    if (hold_count >= MAX_WRITE_ERRORS) $fatal(1, "memory: more than %0d held write responses",
+                                               MAX_WRITE_ERRORS);
+    hold_addr[hold_count]   = addr;
+    hold_cycles[hold_count] = cycles;
+    hold_count++;
+  endfunction
+
+  function automatic longint unsigned take_write_hold(input longint unsigned addr);
+    for (int i = 0; i < hold_count; i++)
+      if (hold_addr[i] == addr && hold_cycles[i] != 0) begin
+        automatic longint unsigned cycles = hold_cycles[i];
+        hold_cycles[i] = 0;
+        $display("NOTE memory holds the write response at %h for %0d more cycles", addr, cycles);
+        return cycles;
+      end
+    return 0;
   endfunction
 
   function automatic void remove_write_errors(input longint unsigned lo, input longint unsigned hi);
@@ -300,7 +336,7 @@ module tb_ntt_harness
           if (write_resp_at(addr) != RESP_OKAY) writes[0].resp = write_resp_at(addr);
           writes[0].beat++;
           if (writes[0].beat > writes[0].len) begin
-            writes[0].due = cycle + B_LATENCY;
+            writes[0].due = cycle + B_LATENCY + take_write_hold(writes[0].addr);
             responses.push_back(writes[0]);
             void'(writes.pop_front());
           end

@@ -11,6 +11,8 @@
   localparam int UP_SCALE_DELAY = 8;
   localparam int UP_CHECK_LANE = 9;
   localparam int UP_FACTOR_W = 10;
+  localparam int UP_TWIDDLE_BUILD = 11;
+  localparam int UP_FACTOR_W_BUILD = 12;
   localparam int UP_CORE_MUL = 16;
   localparam int UP_SCALE_DATA_MUL = 17;
   localparam int UP_SCALE_FACTOR_MUL = 18;
@@ -123,6 +125,9 @@
   `NTT_TABLE_UPSET(factor_w, u_harness.dut.u_scale.g_table[0].u_ram)
   `NTT_TABLE_UPSET(weight, u_harness.dut.u_check.u_weight.g_region[0].u_ram)
   `NTT_RAM_UPSET(wbuf, u_harness.dut.u_store.u_ram)
+  `NTT_RAM_UPSET(twiddle_build,
+                 u_harness.dut.u_core.g_stage[UPSET_STAGE].u_stage.g_product.u_ram_twiddle)
+  `NTT_RAM_UPSET(factor_w_build, u_harness.dut.u_scale.g_table[0].u_ram)
   `NTT_RAM_UPSET(scale_delay, u_harness.dut.u_scale.u_ram_delay)
   `NTT_RAM_UPSET(check_lane, u_harness.dut.u_check.u_ram_lane)
   `NTT_MUL_UPSET(core_mul, u_harness.dut.u_core.g_stage[UPSET_STAGE].u_stage.g_product.u_mul)
@@ -141,6 +146,8 @@
       UP_TWIDDLE: upset_twiddle(i);
       UP_FACTOR: upset_factor(i);
       UP_FACTOR_W: upset_factor_w(i);
+      UP_TWIDDLE_BUILD: upset_twiddle_build(i);
+      UP_FACTOR_W_BUILD: upset_factor_w_build(i);
       UP_WEIGHT: upset_weight(i);
       UP_WBUF: upset_wbuf(i);
       UP_SCALE_DELAY: upset_scale_delay(i);
