@@ -72,7 +72,11 @@ module gv_ntt_scale
   logic [BASES-1:0][DIGITS-1:0][FIELD_BITS-1:0] word;
   logic [FIELD_BITS-1:0] delay_data;
 
+  // Each copy is kept as a module of its own, because synthesis otherwise
+  // joins the equal registers of the two copies, which takes away the
+  // redundancy and doubles the fanout of the operands.
   for (genvar c = 0; c < 2; c++) begin : g_copy
+    (* keep_hierarchy *)
     gv_ntt_scale_copy #(
         .FIELD_BITS (FIELD_BITS),
         .SUB_LOG_MAX(SUB_LOG_MAX)
