@@ -390,10 +390,14 @@ outputs overwrite the region.
 
 A build attempt fails when the copies disagree, a read-back word is
 uncorrectable, no product returns for 255 cycles, or the core gives no
-output for ``16 * M_MAX`` cycles or goes idle while it holds slots. A
-failed attempt drops what it has in flight (an epoch number in the product
-tag marks stale results) and restarts at its own table. A second failure
-of the same table sets ``fault``, which only the next prepare clears.
+output for ``16 * M_MAX`` cycles, goes idle while it holds slots or reports
+an uncorrectable word. The core's ECC error goes to setup while setup owns
+the core. A failed attempt drops what it has in flight (an epoch number in
+the product tag marks stale results) and restarts at its own table. A
+weights attempt that failed on a core word ends its command instead, and
+setup marks the stage twiddles invalid, so they are rebuilt before the
+weights are tried again. A second failure of the same table sets
+``fault``, which only the next prepare clears.
 While it is held, setup builds nothing for a job but still rebuilds invalid
 stage twiddles and ``w`` tables, because the ring fetches the descriptor
 whose prepare clears the fault only when ``TABLES_READY`` is set.

@@ -588,7 +588,8 @@ module gv_ntt
       .core_out_empty_i (core_out_empty),
       .core_out_data_i  (core_out_data),
       .core_flush_o     (setup_core_flush),
-      .core_idle_i      (core_idle)
+      .core_idle_i      (core_idle),
+      .core_ecc_lost_i  (core_own && core_err.ecc)
   );
 
   // ASSERTIONS

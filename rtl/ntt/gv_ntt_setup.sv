@@ -63,7 +63,8 @@ module gv_ntt_setup
     input  logic                       core_out_empty_i,
     input  logic      [FIELD_BITS-1:0] core_out_data_i,
     output logic                       core_flush_o,
-    input  logic                       core_idle_i
+    input  logic                       core_idle_i,
+    input  logic                       core_ecc_lost_i
 );
 
   `include "gv_assert.svh"
@@ -204,7 +205,7 @@ module gv_ntt_setup
 
   // BUILDER
   logic build_busy, build_done, build_check_ok, build_miss, build_fault;
-  logic build_corrected, build_lost, build_cancel, job_cmd, host_event;
+  logic build_corrected, build_lost, build_cancel, job_cmd, host_event, build_core_fail;
   logic build_we, build_re;
   table_ref_t build_wref, build_rref;
   logic [FIELD_BITS-1:0] build_wdata;
@@ -234,6 +235,8 @@ module gv_ntt_setup
       .fault_o         (build_fault),
       .ecc_corrected_o (build_corrected),
       .ecc_lost_o      (build_lost),
+      .core_ecc_lost_i (core_ecc_lost_i),
+      .core_fail_o     (build_core_fail),
       .build_valid_o   (build_valid_o),
       .build_a_o       (build_a_o),
       .build_b_o       (build_b_o),
@@ -311,7 +314,7 @@ module gv_ntt_setup
 
   // CONTROL
   logic miss_q, shift_done_q, shift_ok_q, corrected_q, lost_q;
-  logic session_q;
+  logic session_q, core_failed_q;
   logic [31:0] session_cycles_q, setup_cycles_q;
   logic done_taken;
 
@@ -350,6 +353,7 @@ module gv_ntt_setup
       session_q <= 1'b1;
       session_cycles_q <= '0;
       setup_cycles_q <= '0;
+      core_failed_q <= 1'b0;
     end else begin
       cmd_valid_q <= 1'b0;
       shift_done_q <= 1'b0;
@@ -428,6 +432,17 @@ module gv_ntt_setup
           if (!build_busy) begin
             state_q <= T_IDLE;
             if (build_fault) fault_q <= 1'b1;
+
+            // A weights attempt that lost a core word is retried once, after
+            // the stage twiddles are rebuilt.
+            if (build_core_fail) begin
+              if (core_failed_q) begin
+                fault_q <= 1'b1;
+              end else begin
+                core_failed_q   <= 1'b1;
+                twiddle_valid_q <= 1'b0;
+              end
+            end
             if (done_taken) begin
               unique case (cmd_q.kind)
                 CMD_CHECK: begin
@@ -458,9 +473,10 @@ module gv_ntt_setup
                   end
                 end
                 default: begin
+                  core_failed_q <= 1'b0;
                   weight_valid_q[cmd_q.region] <= 1'b1;
-                  weight_log_q[cmd_q.region]   <= cmd_q.log_m;
-                  weight_inv_q[cmd_q.region]   <= cmd_q.inverse;
+                  weight_log_q[cmd_q.region] <= cmd_q.log_m;
+                  weight_inv_q[cmd_q.region] <= cmd_q.inverse;
                 end
               endcase
             end
@@ -498,6 +514,7 @@ module gv_ntt_setup
         check_pending_q <= coset_i;
         eval_pending_q <= 1'b1;
         fault_q <= 1'b0;
+        core_failed_q <= 1'b0;
         session_q <= 1'b1;
         session_cycles_q <= '0;
         if (state_q == T_EVAL) state_q <= T_IDLE;

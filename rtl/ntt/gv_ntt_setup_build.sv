@@ -24,6 +24,8 @@ module gv_ntt_setup_build
     output logic                        fault_o,
     output logic                        ecc_corrected_o,
     output logic                        ecc_lost_o,
+    input  logic                        core_ecc_lost_i,  // word lost in the owned core
+    output logic                        core_fail_o,      // attempt ended by a core word
 
     // SCALE BUILD PORT
     output logic                  build_valid_o,
@@ -194,7 +196,7 @@ module gv_ntt_setup_build
   logic [FIELD_BITS-1:0] direct_a_q, direct_b_q;
   prod_kind_e direct_kind_q;
   logic prod_idle, prod_waiting, prod_arrival, drained, reads_pending, reads_outstanding;
-  logic fail_now, active, stalled, epoch_step, core_lost;
+  logic fail_now, active, stalled, epoch_step, core_lost, core_word_lost;
 
   assign drained = !reads_pending && !direct_valid_q && prod_idle;
 
@@ -309,10 +311,12 @@ module gv_ntt_setup_build
   // the same, so that the build starts again instead of hanging.
   logic [STALL_BITS-1:0] stall_q;
   logic [CORE_STALL_BITS-1:0] core_stall_q;
+  logic stream_owned;
 
   assign active = !(state_q inside {B_IDLE, B_DONE, B_FAIL, B_CANCEL});
   assign stalled = (stall_q == '1) || (core_stall_q == '1) || core_lost;
-  assign fail_now = active && (result_mismatch || back_lost || stalled);
+  assign core_word_lost = stream_owned && core_ecc_lost_i;
+  assign fail_now = active && (result_mismatch || back_lost || stalled || core_word_lost);
   assign epoch_step = fail_now || (cancel_i && (state_q != B_IDLE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,7 +332,7 @@ module gv_ntt_setup_build
   // CORE STREAM
   logic elems_done;
   logic stream_take, stream_start, stream_pad, stream_release;
-  logic stream_owned, stream_startable, outputs_done;
+  logic stream_startable, outputs_done;
 
   assign stream_pad = is_weight && (state_q == B_TAIL);
   assign stream_release = state_q inside {B_FLUSH, B_FAIL, B_CANCEL};
@@ -383,7 +387,7 @@ module gv_ntt_setup_build
   assign elems_done = (written == IDX_BITS'(weight_size));
 
   // CONTROL
-  logic done_q, miss_q, fault_q;
+  logic done_q, miss_q, fault_q, core_fail_q, core_failed_q;
   logic [FIELD_BITS-1:0] scalar_a, scalar_b;
   logic scalar_last;
 
@@ -443,10 +447,13 @@ module gv_ntt_setup_build
       done_q <= 1'b0;
       miss_q <= 1'b0;
       fault_q <= 1'b0;
+      core_fail_q <= 1'b0;
+      core_failed_q <= 1'b0;
     end else begin
-      done_q  <= 1'b0;
-      miss_q  <= 1'b0;
+      done_q <= 1'b0;
+      miss_q <= 1'b0;
       fault_q <= 1'b0;
+      core_fail_q <= 1'b0;
       // direct slot
       if (direct_take) direct_valid_q <= 1'b0;
 
@@ -475,6 +482,7 @@ module gv_ntt_setup_build
       unique case (state_q)
         B_IDLE: begin
           quiet_q <= 1'b0;
+          core_failed_q <= 1'b0;
           if (cmd_valid_i && !cancel_i) begin
             cmd_q <= cmd_i;
             fail_seen_q <= '0;
@@ -486,6 +494,7 @@ module gv_ntt_setup_build
         // every attempt starts here, at table_q
         B_START: begin
           quiet_q <= 1'b0;
+          core_failed_q <= 1'b0;
           issue_block_q <= first_block;
           issue_m_q <= '0;
           issue_j_q <= '0;
@@ -642,6 +651,12 @@ module gv_ntt_setup_build
           if (!stream_owned && drained) begin
             if (state_q == B_CANCEL) begin
               state_q <= B_IDLE;
+            end else if (core_failed_q) begin
+              // Setup retries this command after a twiddle build, because
+              // the lost word can be a stage twiddle, which a weights
+              // attempt does not rewrite.
+              core_fail_q <= 1'b1;
+              state_q <= B_IDLE;
             end else if (fail_seen_q[fail_unit]) begin
               fault_q <= 1'b1;
               state_q <= B_IDLE;
@@ -661,12 +676,14 @@ module gv_ntt_setup_build
         quiet_q <= 1'b1;
         direct_valid_q <= 1'b0;
         miss_q <= result_mismatch && is_factor;
+        core_failed_q <= core_word_lost;
         state_q <= B_FAIL;
       end
       if (cancel_i && (state_q != B_IDLE)) begin
         quiet_q <= 1'b1;
         direct_valid_q <= 1'b0;
         done_q <= 1'b0;
+        core_fail_q <= 1'b0;
         state_q <= B_CANCEL;
       end
     end
@@ -677,6 +694,7 @@ module gv_ntt_setup_build
   assign check_ok_o = check_ok_q;
   assign miss_o = miss_q;
   assign fault_o = fault_q;
+  assign core_fail_o = core_fail_q;
 
   // ASSERTIONS
   `GV_ASSERT(build_power_of_block,
@@ -686,5 +704,7 @@ module gv_ntt_setup_build
   `GV_ASSERT(build_weight_size, is_weight && (state_q == B_SCALAR) |-> (cmd_q.log_m != '0))
   `GV_ASSERT(build_size_range, (state_q == B_START) |-> (int'(log_n_i) <= LOG_MAX))
   `GV_ASSERT(build_stream_weights, stream_owned |-> is_weight)
+  `GV_ASSERT(build_core_fail_weights, core_fail_o |-> is_weight && !busy_o)
+  `GV_ASSERT_KNOWN(build_core_lost_known, core_ecc_lost_i)
 
 endmodule
