@@ -8,13 +8,13 @@ module gv_ntt_core
     input logic clk_i,
     input logic rst_ni,
 
-    // Pass control
+    // PASS CONTROL
     input  logic      start_i,
     input  pass_cfg_t cfg_i,
     input  logic      flush_i,
     output logic      idle_o,
 
-    // Slot stream
+    // SLOT STREAM
     input  logic                  in_valid_i,
     input  logic                  in_empty_i,
     input  logic [FIELD_BITS-1:0] in_data_i,
@@ -22,7 +22,7 @@ module gv_ntt_core
     output logic                  out_empty_o,
     output logic [FIELD_BITS-1:0] out_data_o,
 
-    // Twiddle tables
+    // TWIDDLE TABLES
     input  logic                        tbl_we_i,
     input  table_ref_t                  tbl_wref_i,
     input  logic       [FIELD_BITS-1:0] tbl_wdata_i,

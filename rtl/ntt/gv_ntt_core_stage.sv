@@ -14,7 +14,7 @@ module gv_ntt_core_stage
     input logic active_i,  // span below the transform size, else bypassed
     input logic inverse_i,
 
-    // Slot stream
+    // SLOT STREAM
     input  logic                  in_valid_i,
     input  logic                  in_empty_i,
     input  logic [FIELD_BITS-1:0] in_data_i,
@@ -22,7 +22,7 @@ module gv_ntt_core_stage
     output logic                  out_empty_o,
     output logic [FIELD_BITS-1:0] out_data_o,
 
-    // Twiddle table
+    // TWIDDLE TABLE
     input  logic                  table_we_i,
     input  logic [ SPAN_BITS-1:0] table_waddr_i,
     input  logic [FIELD_BITS-1:0] table_wdata_i,
@@ -314,7 +314,7 @@ module gv_ntt_core_stage
     `GV_ASSERT(stage_delay_hazard, read_ok)
 `endif
   end else begin : g_split
-    // First operands and differences in their own buffers
+    // FIRST OPERAND AND DIFFERENCE BUFFERS
     /* verilator lint_off UNUSEDSIGNAL */
     slot_t first_write_slot, first_read_slot, diff_write_slot, diff_read_slot;
     /* verilator lint_on UNUSEDSIGNAL */
