@@ -12,9 +12,9 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
   wrerr LO HI RESP                      write beats in [LO, HI) answer RESP, and are not stored
                                         unless RESP is EXOKAY
   stall ADDR NTH CYCLES                 read NTH (from 1) of the burst at ADDR is held CYCLES more
-                                        (a case names the array and element, or desc and the slot)
+                                        (a case names the job and the array and element, or desc)
   wstall ADDR CYCLES                    the response of the next write burst at ADDR is CYCLES late
-                                        (a case names the array and element, or record and the slot)
+                                        (a case names the job and the array and element, or record)
   timeout VALUE                         PASS_TIMEOUT written before every phase
   rings DRING CRING                     ring bases of the phases that follow
   scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before every phase
@@ -112,6 +112,7 @@ class Case:
         self.lines = []
         self.head = 0
         self.seq = 0
+        self.slots = {}
 
     def emit(self, *words):
         self.lines.append(" ".join(str(w) for w in words))
@@ -236,6 +237,7 @@ class Case:
         name = job.get("name", self.describe(n, batch, inverse, coset))
 
         slot = self.head
+        self.slots[seq] = slot
         self.head = (self.head + 1) % (1 << self.ring_log2)
         want = {"status": "OK", "reason": "NONE", "pass": 0, "index": 0, "tag": tag, "retries": 0,
                 "passes": 1 if not six_step else 5}
@@ -446,9 +448,9 @@ class Case:
         for stall in phase.get("stalls", []):
             seq = stall["job"]
             if stall["array"] == "desc":
-                addr = DRING_BASE + stall["index"] * SLOT_BYTES
+                addr = DRING_BASE + self.slots[seq] * SLOT_BYTES
             elif stall["array"] == "record":
-                addr = CRING_BASE + stall["index"] * SLOT_BYTES
+                addr = CRING_BASE + self.slots[seq] * SLOT_BYTES
             else:
                 base = ARRAY_REGION + seq * JOB_STRIDE + {"src": 0, "dst": 1, "scratch": 2}[stall["array"]] * ARRAY_STRIDE
                 addr = base + stall["index"] * ELEM_BYTES

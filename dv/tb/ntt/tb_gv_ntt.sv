@@ -430,6 +430,7 @@ module tb_gv_ntt;
         automatic longint unsigned last = addr + (u_harness.m_awlen + 1) * BEAT_BYTES - 1;
         if (current_seq < 0) mismatch($sformatf("write at %h with no job running", addr));
         else if (u_harness.m_awid == 0) begin
+          $display("NOTE cycle %0d: job %0d record address", cycle, current_seq);
           // After a drain or flush that timed out, the record does not wait for the drain, and
           // only a data burst between its address and its last beat is out of order.
           if (timed_out_drain(current_seq)) begin
@@ -478,6 +479,8 @@ module tb_gv_ntt;
       if (current_seq >= 0 && attempt >= 0 && !attempt_written && writes_open == 0 &&
           attempt_beats >= job_count[current_seq]) begin
         attempt_written = 1'b1;
+        $display("NOTE cycle %0d: job %0d attempt %0d has every write response", cycle, current_seq,
+                 attempt);
         host_event(EV_WRITTEN, current_seq, attempt);
       end
 
@@ -704,6 +707,7 @@ module tb_gv_ntt;
       ACT_ABORT: begin
         $display("NOTE abort at cycle %0d, job %0d attempt %0d", cycle, current_seq, attempt);
         reg_write("CTRL", header("CTRL_ENABLE") | header("CTRL_ABORT"));
+        $display("NOTE abort written at cycle %0d", cycle);
       end
       ACT_TIMEOUT: begin
         $display("NOTE PASS_TIMEOUT %0d at cycle %0d", actions[i].value, cycle);
