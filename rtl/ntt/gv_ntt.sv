@@ -143,12 +143,12 @@ module gv_ntt
   logic [FE-1:0] setup_shift, setup_shift_inv;
   logic setup_shift_done, setup_shift_ok, setup_ready, setup_tables_ready, setup_fault;
   logic setup_table_miss, setup_pass_active, scrub_enable, scrub_corrected, scrub_lost;
-  logic [31:0] setup_cycles, scrub_interval;
+  logic [AXIL_DATA_BITS-1:0] setup_cycles, scrub_interval;
 
   // SCALE BUILD PORT
   logic build_valid, build_result_valid;
   logic [FE-1:0] build_a, build_b, build_result_a, build_result_b;
-  logic [7:0] build_tag, build_result_tag;
+  logic [gv_ntt_setup_pkg::BUILD_TAG_BITS-1:0] build_tag, build_result_tag;
 
   // TABLE BUS
   logic tbl_we, tbl_re;

@@ -10,36 +10,36 @@ module gv_ntt_setup
     input logic rst_ni,
 
     // HOST
-    input  logic                  prepare_i,
-    input  logic [  LOG_BITS-1:0] log_n_i,
-    input  logic                  inverse_i,
-    input  logic                  coset_i,
-    input  logic [FIELD_BITS-1:0] shift_i,
-    input  logic [FIELD_BITS-1:0] shift_inv_i,
-    input  logic                  rebuild_i,
-    input  logic                  abort_i,
-    output logic                  shift_done_o,
-    output logic                  shift_ok_o,
-    output logic                  ready_o,
-    output logic                  tables_ready_o,
-    output logic                  fault_o,
-    output logic                  table_miss_o,
-    output logic [          31:0] setup_cycles_o,
-    input  logic                  pass_active_i,
-    input  logic                  scrub_enable_i,
-    input  logic [          31:0] scrub_interval_i,
-    output logic                  scrub_corrected_o,
-    output logic                  scrub_lost_o,
+    input  logic                              prepare_i,
+    input  logic [              LOG_BITS-1:0] log_n_i,
+    input  logic                              inverse_i,
+    input  logic                              coset_i,
+    input  logic [            FIELD_BITS-1:0] shift_i,
+    input  logic [            FIELD_BITS-1:0] shift_inv_i,
+    input  logic                              rebuild_i,
+    input  logic                              abort_i,
+    output logic                              shift_done_o,
+    output logic                              shift_ok_o,
+    output logic                              ready_o,
+    output logic                              tables_ready_o,
+    output logic                              fault_o,
+    output logic                              table_miss_o,
+    output logic [gv_pkg::AXIL_DATA_BITS-1:0] setup_cycles_o,
+    input  logic                              pass_active_i,
+    input  logic                              scrub_enable_i,
+    input  logic [gv_pkg::AXIL_DATA_BITS-1:0] scrub_interval_i,
+    output logic                              scrub_corrected_o,
+    output logic                              scrub_lost_o,
 
     // SCALE BUILD PORT
-    output logic                  build_valid_o,
-    output logic [FIELD_BITS-1:0] build_a_o,
-    output logic [FIELD_BITS-1:0] build_b_o,
-    output logic [           7:0] build_tag_o,
-    input  logic                  build_valid_i,
-    input  logic [FIELD_BITS-1:0] build_result_a_i,
-    input  logic [FIELD_BITS-1:0] build_result_b_i,
-    input  logic [           7:0] build_tag_i,
+    output logic                      build_valid_o,
+    output logic [    FIELD_BITS-1:0] build_a_o,
+    output logic [    FIELD_BITS-1:0] build_b_o,
+    output logic [BUILD_TAG_BITS-1:0] build_tag_o,
+    input  logic                      build_valid_i,
+    input  logic [    FIELD_BITS-1:0] build_result_a_i,
+    input  logic [    FIELD_BITS-1:0] build_result_b_i,
+    input  logic [BUILD_TAG_BITS-1:0] build_tag_i,
 
     // TABLE BUS
     output logic                        tbl_we_o,
@@ -315,7 +315,7 @@ module gv_ntt_setup
   // CONTROL
   logic miss_q, shift_done_q, shift_ok_q, corrected_q, lost_q;
   logic session_q, core_failed_q;
-  logic [31:0] session_cycles_q, setup_cycles_q;
+  logic [gv_pkg::AXIL_DATA_BITS-1:0] session_cycles_q, setup_cycles_q;
   logic done_taken;
 
   assign done_taken = build_done && !abort_i && !rebuild_i && !(prepare_i && job_cmd);

@@ -28,14 +28,14 @@ module gv_ntt_setup_build
     output logic                        core_fail_o,      // attempt ended by a core word
 
     // SCALE BUILD PORT
-    output logic                  build_valid_o,
-    output logic [FIELD_BITS-1:0] build_a_o,
-    output logic [FIELD_BITS-1:0] build_b_o,
-    output logic [           7:0] build_tag_o,
-    input  logic                  build_valid_i,
-    input  logic [FIELD_BITS-1:0] build_result_a_i,
-    input  logic [FIELD_BITS-1:0] build_result_b_i,
-    input  logic [           7:0] build_tag_i,
+    output logic                      build_valid_o,
+    output logic [    FIELD_BITS-1:0] build_a_o,
+    output logic [    FIELD_BITS-1:0] build_b_o,
+    output logic [BUILD_TAG_BITS-1:0] build_tag_o,
+    input  logic                      build_valid_i,
+    input  logic [    FIELD_BITS-1:0] build_result_a_i,
+    input  logic [    FIELD_BITS-1:0] build_result_b_i,
+    input  logic [BUILD_TAG_BITS-1:0] build_tag_i,
 
     // TABLE BUS
     output logic                        tbl_we_o,

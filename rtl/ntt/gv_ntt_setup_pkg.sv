@@ -32,6 +32,9 @@ package gv_ntt_setup_pkg;
     PROD_SCALAR = 2'd2   // single step of a short chain
   } prod_kind_e;
 
+  localparam int EPOCH_BITS = 6;  // attempt of a product
+  localparam int BUILD_TAG_BITS = EPOCH_BITS + $bits(prod_kind_e);
+
   localparam int SETTLE_CYCLES = 4;  // table write to a read of the same word
 
   // BUILD INDICES

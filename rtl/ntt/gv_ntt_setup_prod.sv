@@ -24,14 +24,14 @@ module gv_ntt_setup_prod
     output logic arrival_o,  // a result of this epoch came back
 
     // SCALE BUILD PORT
-    output logic                  build_valid_o,
-    output logic [FIELD_BITS-1:0] build_a_o,
-    output logic [FIELD_BITS-1:0] build_b_o,
-    output logic [           7:0] build_tag_o,
-    input  logic                  build_valid_i,
-    input  logic [FIELD_BITS-1:0] build_result_a_i,
-    input  logic [FIELD_BITS-1:0] build_result_b_i,
-    input  logic [           7:0] build_tag_i,
+    output logic                      build_valid_o,
+    output logic [    FIELD_BITS-1:0] build_a_o,
+    output logic [    FIELD_BITS-1:0] build_b_o,
+    output logic [BUILD_TAG_BITS-1:0] build_tag_o,
+    input  logic                      build_valid_i,
+    input  logic [    FIELD_BITS-1:0] build_result_a_i,
+    input  logic [    FIELD_BITS-1:0] build_result_b_i,
+    input  logic [BUILD_TAG_BITS-1:0] build_tag_i,
 
     // RESULT
     output logic                        result_valid_o,
@@ -46,7 +46,6 @@ module gv_ntt_setup_prod
   localparam logic [FIELD_BITS-1:0] P_MOD = FIELD_BITS'(gv_ntt_field_pkg::field_p(FIELD_BITS));
   localparam logic [FIELD_BITS-1:0] PLAIN_ONE = FIELD_BITS'(1);
   localparam int COUNT_BITS_PROD = 7;
-  localparam int EPOCH_BITS = 6;
 
   // EPOCH
   // A product comes back with the epoch it was issued in. The scaling stage
@@ -55,7 +54,7 @@ module gv_ntt_setup_prod
   logic [EPOCH_BITS-1:0] epoch_q;
   logic arrival;
 
-  assign arrival = build_valid_i && (build_tag_i[7:2] == epoch_q);
+  assign arrival = build_valid_i && (build_tag_i[BUILD_TAG_BITS-1-:EPOCH_BITS] == epoch_q);
 
   // ISSUE
   logic build_valid_q;

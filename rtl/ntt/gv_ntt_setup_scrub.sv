@@ -11,7 +11,7 @@ module gv_ntt_setup_scrub
     input logic rst_ni,
 
     input logic allow_i,  // no pass, no build, nothing to build
-    input logic [31:0] interval_i,
+    input logic [gv_pkg::AXIL_DATA_BITS-1:0] interval_i,
     input logic [SCRUB_BANKS-1:0] bank_valid_i,  // stages, factor banks, weight regions
     input logic [1:0][LOG_BITS-1:0] weight_log_i,
     output logic busy_o,
@@ -49,7 +49,7 @@ module gv_ntt_setup_scrub
   } scrub_state_e;
 
   scrub_state_e state_q;
-  logic [31:0] elapsed_q;
+  logic [gv_pkg::AXIL_DATA_BITS-1:0] elapsed_q;
   logic due_q;
   logic [BANK_BITS-1:0] bank_q;
   logic [TABLE_ADDR_BITS-1:0] addr_q;

@@ -48,6 +48,9 @@ module gv_ntt_store
   localparam int AHEAD_DEPTH = 4;
   localparam int SKID_DEPTH = RAM_LATENCY + 2;
   localparam int SKID_COUNT_BITS = $clog2(SKID_DEPTH + 1);
+  localparam int BURST_BYTES = BURST_ELEMS * gv_pkg::BEAT_BYTES;
+  localparam int BURST_OFFSET_BITS = $clog2(BURST_BYTES);
+  localparam int BEAT_OFFSET_BITS = $clog2(gv_pkg::BEAT_BYTES);
 
   // Entry pointers wrap by overflow.
   if ((1 << BUF_BITS) != WBUF_DEPTH) begin : g_depth_check
@@ -58,6 +61,7 @@ module gv_ntt_store
   typedef logic [BUF_COUNT_BITS-1:0] buf_count_t;
   typedef logic [ELEM_COUNT_BITS-1:0] elem_count_t;
   typedef logic [BURST_BITS-1:0] beats_t;
+  typedef logic [BURST_OFFSET_BITS:0] burst_offset_t;
 
   logic clear;
 
@@ -383,9 +387,10 @@ module gv_ntt_store
   end
 
   // ASSERTIONS
-  logic [9:0] aw_end;  // first byte past the burst within its 512-byte block
+  burst_offset_t aw_end;  // first byte past the burst within its 512-byte block
 
-  assign aw_end = {1'b0, aw_addr_q[8:0]} + (10'(aw_beats_q) << 5);
+  assign aw_end = burst_offset_t'(aw_addr_q[BURST_OFFSET_BITS-1:0]) +
+      (burst_offset_t'(aw_beats_q) << BEAT_OFFSET_BITS);
 
   `GV_ASSERT_KNOWN(store_control_known, {start_i, flush_i, stop_i, reserve_i, in_valid_i, b_valid_i
                    })
@@ -394,8 +399,8 @@ module gv_ntt_store
   `GV_ASSERT_HANDSHAKE(store_w, w_valid_o, w_ready_i, {w_data_o, w_last_o})
   `GV_ASSERT(store_burst_length,
              aw_valid_o |-> ((aw_beats_q != '0) && (int'(aw_beats_q) <= BURST_ELEMS)))
-  `GV_ASSERT(store_burst_boundary, aw_valid_o |-> (aw_end <= 10'd512))
-  `GV_ASSERT(store_beat_aligned, aw_valid_o |-> (aw_addr_o[4:0] == '0))
+  `GV_ASSERT(store_burst_boundary, aw_valid_o |-> (aw_end <= burst_offset_t'(BURST_BYTES)))
+  `GV_ASSERT(store_beat_aligned, aw_valid_o |-> (aw_addr_o[BEAT_OFFSET_BITS-1:0] == '0))
   `GV_ASSERT(store_w_back_to_back, (w_fire && !w_last_o) |=> w_valid_o)
   `GV_ASSERT(store_w_after_aw, w_valid_o |-> (open_q > closed_q))
   `GV_ASSERT(store_buffer_bounds, int'(used_q) <= WBUF_DEPTH)
