@@ -600,4 +600,42 @@ module gv_ntt
   `GV_ASSERT(start_one_kind, pass_start |-> !(transform_start && transpose_start), clk_i, rst_n)
   `GV_ASSERT_KNOWN(core_own_known, core_own, clk_i, rst_n)
 
+`ifdef GV_ASSERT_ON
+  // ELEMENT CONSERVATION
+  // Elements admitted by the fetch and elements taken by the store are
+  // counted from each pass start and dropped by a flush. The store never
+  // takes more than was admitted, and once it has every element of the pass
+  // the two counts and the pass size agree. Order within the pass is checked
+  // by the fetch's read order and the core's reorder.
+  int admitted_q, stored_q, pass_count_q;
+  logic admit_element, store_element, fetch_last_slot, all_stored;
+
+  assign admit_element = fetch_out_valid && !fetch_out_empty;
+  assign store_element = store_in_valid && !store_in_empty && !flush;
+  assign fetch_last_slot = fetch_done && !admit_element && !pass_start;
+  assign all_stored = (stored_q == admitted_q) && (stored_q == pass_count_q);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_q <= 0;
+      stored_q <= 0;
+      pass_count_q <= 0;
+    end else if (pass_start || flush) begin
+      admitted_q <= 0;
+      stored_q   <= 0;
+      if (pass_start) pass_count_q <= int'(pass_cfg.count);
+    end else begin
+      admitted_q <= admitted_q + int'(admit_element);
+      stored_q   <= stored_q + int'(store_element);
+    end
+  end
+
+  `GV_ASSERT(pass_store_behind_fetch, store_element |-> (stored_q < admitted_q), clk_i, rst_n)
+  `GV_ASSERT(pass_admit_bound, admitted_q <= pass_count_q, clk_i, rst_n)
+  `GV_ASSERT(pass_admit_all, fetch_last_slot |-> (admitted_q == pass_count_q), clk_i, rst_n)
+  `GV_ASSERT(pass_store_all, (store_all_in && !pass_start && !flush) |-> all_stored, clk_i, rst_n)
+  `GV_ASSERT(pass_written_all, (store_written && !pass_start && !flush) |-> all_stored, clk_i,
+             rst_n)
+`endif
+
 endmodule
