@@ -51,7 +51,8 @@ transform pass.
      - job
    * - gv_ntt_host
      - AXI4-Lite registers (gv_ntt_regs), descriptor fetch and checks
-       (gv_ntt_desc), job controller (gv_ntt_job), read master, record
+       (gv_ntt_desc), job controller (gv_ntt_job with its pass plan, timer
+       and ring units), read master, record
        writer, write-channel owner, B routing by ID, counters, interrupt
    * - gv_ntt_fetch
      - burst sequencer in read order on two read IDs, landing buffer,
@@ -142,7 +143,7 @@ The host registers every one of these once before the job controller uses
 it. The controller reads the idle and ready levels only after four cycles
 in a state, so that a request it made has reached the unit.
 
-The plan of each pass is a function of the descriptor in gv_ntt_job:
+The plan of each pass is a function of the descriptor in gv_ntt_job_plan:
 
 .. list-table::
    :header-rows: 1
@@ -425,8 +426,11 @@ armed, started once every unit is idle and setup is ready, run until
 ``done``, ``written`` and the transposer's or checksum's ``done`` are all
 in, and flushed. A failure stops the pass, waits until every read is back
 and the write channel is quiet, flushes, asks setup for a rebuild and
-arms the pass again. The record is written last, and the head advances on
-its response.
+arms the pass again. An armed pass whose tables turn invalid before it
+starts (a scrub read granted just before the arm found a word it could
+not correct) goes back to wait for setup, because setup rebuilds only
+outside a pass. The record is written last, and the head advances on its
+response.
 
 Within a running pass the controller takes events in this order:
 

@@ -91,8 +91,6 @@ module gv_ntt_job
 
   `include "gv_assert.svh"
 
-  localparam int RECORD_COUNT_BITS = 8;
-
   // Setup and the units see a request one or more cycles after it is made,
   // so their level outputs are read only this many cycles after it.
   localparam int SETTLE = 4;
@@ -476,7 +474,11 @@ module gv_ntt_job
           if (abort_q) begin
             status_q <= NST_ABORTED;
             state_q  <= J_RECORD_REQ;
-          end else if (settled && units_idle_i && setup_ready_i) begin
+          end else if (settled && !setup_ready_i) begin
+            // A scrub read granted just before the arm can invalidate a table,
+            // and setup rebuilds only outside a pass, so wait for it there.
+            state_q <= J_REBUILD;
+          end else if (settled && units_idle_i) begin
             start_q <= 1'b1;
             pass_evt_q <= 1'b1;
             passes_q <= passes_q + 1'b1;

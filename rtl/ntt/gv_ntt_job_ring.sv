@@ -4,7 +4,6 @@ module gv_ntt_job_ring
   import gv_ntt_pkg::*;
 #(
     localparam int RING_BITS = 16,
-    localparam int RECORD_COUNT_BITS = 8,
     localparam int RECORD_BITS = NTT_RECORD_BEATS * AXI_DATA_BITS
 ) (
     input logic clk_i,

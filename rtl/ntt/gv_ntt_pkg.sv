@@ -6,6 +6,7 @@ package gv_ntt_pkg;
   localparam int NTT_DESC_BYTES = 128;
   localparam int NTT_DESC_BEATS = 4;
   localparam int NTT_RECORD_BEATS = 4;
+  localparam int RECORD_COUNT_BITS = 8;  // retries and passes of a record
   localparam int BURST_ELEMS = 16;  // 512-byte bursts
   localparam int TILE_SIDE = 16;
 
