@@ -85,7 +85,7 @@ coverage:
 
 # MUTATION CHECK
 mutants:
-	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs 4
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(JOBS)
 
 # PROOFS
 formal:
