@@ -26,9 +26,9 @@ build="$(cd "$build" && pwd)"
 failures=0
 
 # PROOFS
-# FORMAL_JOBS proofs run side by side, two unless set.
+# FORMAL_JOBS proofs run side by side, one per core unless set.
 cd "$root/dv/formal"
-max_jobs="${FORMAL_JOBS:-2}"
+max_jobs="${FORMAL_JOBS:-$(nproc)}"
 running=0
 for job in "${jobs[@]+"${jobs[@]}"}"; do
   if [ "$running" -ge "$max_jobs" ]; then
