@@ -3,6 +3,7 @@ module gv_fmul_core #(
     parameter int FIELD_BITS = 381,
     parameter logic [FIELD_BITS-1:0] P_MOD = '1,
     parameter logic [63:0] P_NINV = '1,
+    parameter bit BIT_ROWS = 1'b0,  // step form, see gv_fmul_step
     localparam int OUT_BITS = FIELD_BITS + 2
 ) (
     input  logic                  clk_i,
@@ -24,6 +25,8 @@ module gv_fmul_core #(
   //   which then pass two more carry-save levels.
   // Quotient stage: 16-bit add and a 16x16 product by a constant.
   // Last stage: 16-way constant select and four carry-save levels.
+  // With BIT_ROWS the step stage instead takes A as sixteen rows into one
+  //   tree of seven carry-save levels, beside the quotient rows.
   // Every sum stays in carry-save form, so no carry runs past 16 bits.
   localparam int RADIX_BITS = 16;
   localparam int DIGITS = gv_pkg::container_bits(FIELD_BITS) / RADIX_BITS;
@@ -115,7 +118,8 @@ module gv_fmul_core #(
     gv_fmul_step #(
         .FIELD_BITS(FIELD_BITS),
         .P_MOD     (P_MOD),
-        .P_NINV    (P_NINV)
+        .P_NINV    (P_NINV),
+        .BIT_ROWS  (BIT_ROWS)
     ) u_step (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

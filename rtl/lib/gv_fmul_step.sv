@@ -3,6 +3,7 @@ module gv_fmul_step #(
     parameter int FIELD_BITS = 381,
     parameter logic [FIELD_BITS-1:0] P_MOD = '1,
     parameter logic [63:0] P_NINV = '1,
+    parameter bit BIT_ROWS = 1'b0,  // A as one row per digit bit, else limb products
     localparam int SUM_BITS = FIELD_BITS + 18,
     localparam int RADIX_BITS = 16
 ) (
@@ -60,6 +61,21 @@ module gv_fmul_step #(
     return result;
   endfunction
 
+  // Rows left after some levels of 3:2 compressors, and the levels down to two
+  function automatic int tree_rows(input int rows, input int levels);
+    int count;
+    count = rows;
+    for (int l = 0; l < levels; l++) count = count - count / 3;
+    return count;
+  endfunction
+
+  function automatic int tree_levels(input int rows);
+    int levels;
+    levels = 0;
+    while (tree_rows(rows, levels) > 2) levels++;
+    return levels;
+  endfunction
+
   // LOW DIGIT
   logic [  RADIX_BITS:0] low;
   logic [RADIX_BITS-1:0] quot;
@@ -69,7 +85,6 @@ module gv_fmul_step #(
 
   // QUOTIENT ROWS
   sum_t [NIBBLES-1:0] quot_row;
-  rows_t quot_first, quot_part;
 
   always_comb begin
     for (int n = 0; n < NIBBLES; n++) begin
@@ -79,42 +94,89 @@ module gv_fmul_step #(
     quot_row[NIBBLES-1][0] = low[RADIX_BITS];
   end
 
-  assign quot_first = compress(quot_row[0], quot_row[1], quot_row[2]);
-  assign quot_part  = compress(quot_first.sum_row, quot_first.carry_row, quot_row[3]);
+  rows_t next;
 
-  // LIMB PRODUCTS
-  // Even and odd limb products do not overlap within their own row.
-  logic [PROD_BITS-1:0] even_row, odd_row;
+  if (BIT_ROWS) begin : g_bit_rows
+    // BIT ROWS
+    // Every row enters one carry-save tree, so no carry runs across a limb
+    // product. The quotient rows come last, as they arrive last.
+    localparam int TREE_ROWS = 2 + RADIX_BITS + NIBBLES;
+    localparam int TREE_LEVELS = tree_levels(TREE_ROWS);
 
-  always_comb begin
-    even_row = '0;
-    odd_row  = '0;
-    for (int j = 0; j < LIMBS - 1; j++) begin
-      if (j % 2 == 0) begin
-        even_row[j*RADIX_BITS+:PART_BITS] =
-            PART_BITS'(a_i[j*RADIX_BITS+:RADIX_BITS]) * PART_BITS'(digit_i);
-      end else begin
-        odd_row[j*RADIX_BITS+:PART_BITS] =
-            PART_BITS'(a_i[j*RADIX_BITS+:RADIX_BITS]) * PART_BITS'(digit_i);
+    for (genvar l = 0; l <= TREE_LEVELS; l++) begin : g_level
+      localparam int COUNT = tree_rows(TREE_ROWS, l);
+
+      sum_t [COUNT-1:0] row;
+
+      if (l == 0) begin : g_leaves
+        assign row[0] = sum_i >> RADIX_BITS;
+        assign row[1] = carry_i >> RADIX_BITS;
+        for (genvar i = 0; i < RADIX_BITS; i++) begin : g_digit_bit
+          assign row[2+i] = (sum_t'(a_i) & {SUM_BITS{digit_i[i]}}) << i;
+        end
+        for (genvar n = 0; n < NIBBLES; n++) begin : g_quot
+          assign row[2+RADIX_BITS+n] = quot_row[n];
+        end
+      end else begin : g_compress
+        localparam int PREV = tree_rows(TREE_ROWS, l - 1);
+        localparam int GROUPS = PREV / 3;
+
+        for (genvar g = 0; g < GROUPS; g++) begin : g_group
+          rows_t pair;
+          assign pair = compress(
+              g_level[l-1].row[3*g], g_level[l-1].row[3*g+1], g_level[l-1].row[3*g+2]
+          );
+          assign row[2*g] = pair.sum_row;
+          assign row[2*g+1] = pair.carry_row;
+        end
+        for (genvar k = 3 * GROUPS; k < PREV; k++) begin : g_pass
+          assign row[k-GROUPS] = g_level[l-1].row[k];
+        end
       end
     end
-    if (TOP_EVEN) begin
-      even_row[TOP_LSB+:TOP_PART_BITS] =
-          TOP_PART_BITS'(a_i[FIELD_BITS-1:TOP_LSB]) * TOP_PART_BITS'(digit_i);
-    end else begin
-      odd_row[TOP_LSB+:TOP_PART_BITS] =
-          TOP_PART_BITS'(a_i[FIELD_BITS-1:TOP_LSB]) * TOP_PART_BITS'(digit_i);
+
+    assign next.sum_row   = g_level[TREE_LEVELS].row[0];
+    assign next.carry_row = g_level[TREE_LEVELS].row[1];
+  end else begin : g_limb_products
+    rows_t quot_first, quot_part;
+
+    assign quot_first = compress(quot_row[0], quot_row[1], quot_row[2]);
+    assign quot_part  = compress(quot_first.sum_row, quot_first.carry_row, quot_row[3]);
+
+    // LIMB PRODUCTS
+    // Even and odd limb products do not overlap within their own row.
+    logic [PROD_BITS-1:0] even_row, odd_row;
+
+    always_comb begin
+      even_row = '0;
+      odd_row  = '0;
+      for (int j = 0; j < LIMBS - 1; j++) begin
+        if (j % 2 == 0) begin
+          even_row[j*RADIX_BITS+:PART_BITS] =
+              PART_BITS'(a_i[j*RADIX_BITS+:RADIX_BITS]) * PART_BITS'(digit_i);
+        end else begin
+          odd_row[j*RADIX_BITS+:PART_BITS] =
+              PART_BITS'(a_i[j*RADIX_BITS+:RADIX_BITS]) * PART_BITS'(digit_i);
+        end
+      end
+      if (TOP_EVEN) begin
+        even_row[TOP_LSB+:TOP_PART_BITS] =
+            TOP_PART_BITS'(a_i[FIELD_BITS-1:TOP_LSB]) * TOP_PART_BITS'(digit_i);
+      end else begin
+        odd_row[TOP_LSB+:TOP_PART_BITS] =
+            TOP_PART_BITS'(a_i[FIELD_BITS-1:TOP_LSB]) * TOP_PART_BITS'(digit_i);
+      end
     end
+
+    // COMPRESSION
+    // The products come last, two levels before the register.
+    rows_t merged, join_quot, join_even;
+
+    assign merged = compress(sum_i >> RADIX_BITS, carry_i >> RADIX_BITS, quot_part.sum_row);
+    assign join_quot = compress(merged.sum_row, merged.carry_row, quot_part.carry_row);
+    assign join_even = compress(join_quot.sum_row, join_quot.carry_row, sum_t'(even_row));
+    assign next = compress(join_even.sum_row, join_even.carry_row, sum_t'(odd_row));
   end
-
-  // COMPRESSION
-  // The products come last, two levels before the register.
-  rows_t merged, join_quot, join_even, next;
-
-  assign merged = compress(sum_i >> RADIX_BITS, carry_i >> RADIX_BITS, quot_part.sum_row);
-  assign join_quot = compress(merged.sum_row, merged.carry_row, quot_part.carry_row);
-  assign join_even = compress(join_quot.sum_row, join_quot.carry_row, sum_t'(even_row));
-  assign next = compress(join_even.sum_row, join_even.carry_row, sum_t'(odd_row));
 
   always_ff @(posedge clk_i) begin
     sum_o   <= next.sum_row;

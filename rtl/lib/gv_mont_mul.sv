@@ -2,8 +2,10 @@
 module gv_mont_mul #(
     parameter  int                    FIELD_BITS = 255,
     parameter  logic [FIELD_BITS-1:0] P_MOD      = '1,
-    parameter  logic [63:0]           P_NINV     = '1,
+    parameter  logic [          63:0] P_NINV     = '1,
     parameter  int                    TAG_BITS   = 1,
+    parameter  bit                    BIT_ROWS   = 1'b0,
+    parameter  int                    FOLD_CHUNK = 64,
     localparam int                    LATENCY    = gv_pkg::container_bits(FIELD_BITS) / 16 + 4
 ) (
     input  logic                  clk_i,
@@ -29,7 +31,8 @@ module gv_mont_mul #(
   gv_fmul_core #(
       .FIELD_BITS(FIELD_BITS),
       .P_MOD     (P_MOD),
-      .P_NINV    (P_NINV)
+      .P_NINV    (P_NINV),
+      .BIT_ROWS  (BIT_ROWS)
   ) u_core (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -43,8 +46,9 @@ module gv_mont_mul #(
   );
 
   gv_fmul_fold #(
-      .WIDTH  (FIELD_BITS),
-      .MODULUS(P_MOD)
+      .WIDTH     (FIELD_BITS),
+      .MODULUS   (P_MOD),
+      .CHUNK_BITS(FOLD_CHUNK)
   ) u_fold (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
