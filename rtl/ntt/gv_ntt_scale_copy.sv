@@ -202,7 +202,10 @@ module gv_ntt_scale_copy
   end
 
   // PRODUCTS
-  // f = T0 * T1 and g = x * T2 run side by side, then y = f * g.
+  // f = T0 * T1 and g = x * T2 run side by side, then y = f * g. The
+  // multipliers take A in bit rows and fold in 32-bit chunks, because with
+  // limb products and 64-bit chunks the six of them missed the clock in
+  // synthesis.
   logic factor_valid, data_valid, out_mul_valid;
   logic [FIELD_BITS-1:0] f_value, g_value, y_value;
   logic [7:0] f_tag;
@@ -212,7 +215,9 @@ module gv_ntt_scale_copy
       .FIELD_BITS(FIELD_BITS),
       .P_MOD     (P_MOD),
       .P_NINV    (P_NINV),
-      .TAG_BITS  (8)
+      .TAG_BITS  (8),
+      .BIT_ROWS  (1'b1),
+      .FOLD_CHUNK(32)
   ) u_mul_factor (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -229,7 +234,9 @@ module gv_ntt_scale_copy
       .FIELD_BITS(FIELD_BITS),
       .P_MOD     (P_MOD),
       .P_NINV    (P_NINV),
-      .TAG_BITS  (1)
+      .TAG_BITS  (1),
+      .BIT_ROWS  (1'b1),
+      .FOLD_CHUNK(32)
   ) u_mul_data (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -246,7 +253,9 @@ module gv_ntt_scale_copy
       .FIELD_BITS(FIELD_BITS),
       .P_MOD     (P_MOD),
       .P_NINV    (P_NINV),
-      .TAG_BITS  (1)
+      .TAG_BITS  (1),
+      .BIT_ROWS  (1'b1),
+      .FOLD_CHUNK(32)
   ) u_mul_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
