@@ -43,6 +43,10 @@ if [ "$simulator" = poppy ]; then
   if [ -n "$rand_module" ]; then
     args+=("--two-state=random:$seed" --two-state-module "$rand_module")
   fi
+  # One thread unless SIM_THREADS says otherwise (0 for Poppy's own count), since the runners start
+  # one case per core and Poppy's extra threads then cost CPU without saving wall time.
+  threads="${SIM_THREADS:-1}"
+  [ "$threads" = 0 ] || args+=(--threads "$threads" --build-threads "$threads")
   exec poppy "${args[@]}" "${plusargs[@]}"
 fi
 
