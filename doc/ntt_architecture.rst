@@ -68,7 +68,7 @@ transform pass.
        butterfly, in-place bit-reversal reorder
    * - gv_ntt_check
      - weighted checksums on the core's input and output, weights table
-       for two sizes
+       for two sizes and the input-side products (gv_ntt_check_weight)
    * - gv_ntt_store
      - write buffer with room reservations, burst plan in write order,
        write responses
