@@ -41,7 +41,8 @@ for job in "${jobs[@]+"${jobs[@]}"}"; do
   name="${file%.sby}${task:+_$task}"
   (
     start=$(date +%s)
-    sby -f --prefix "$build/${file%.sby}" "$file" ${task:+"$task"} >"$build/$name.log" 2>&1
+    # One work folder per task, so that parallel tasks of one file do not share a status database.
+    sby -f -d "$build/$name" "$file" ${task:+"$task"} >"$build/$name.log" 2>&1
     rc=$?
     result=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build/$name.log" | tail -1)
     elapsed=$(( $(date +%s) - start ))
