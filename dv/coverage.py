@@ -77,7 +77,7 @@ def run_case(path, case, out, group_dir, built, timeout):
         log.write(" ".join(cmd) + "\n")
         log.flush()
         try:
-            sim = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout,
+            sim = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=work, timeout=timeout,
                                  env=BUILD_ENV)
         except subprocess.TimeoutExpired:
             return name, "TIMEOUT", f"no result within {timeout} s", time.time() - start

@@ -106,7 +106,10 @@ def generate(path, case, work, handle):
 
 def simulate(cmd, handle, timeout):
     """Exit code and CPU seconds of the simulator, or None for the code after a time-out."""
-    process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+    # The simulator leaves scratch files in its working folder, so it runs in the case's build folder.
+    folder = pathlib.Path(cmd[cmd.index("--build") + 1])
+    folder.mkdir(parents=True, exist_ok=True)
+    process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=folder)
     expired = threading.Event()
 
     def expire():
@@ -163,7 +166,7 @@ def main():
         print("no test case selected")
         return 1
     known = load_known()
-    out = pathlib.Path(args.out)
+    out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
     # Longest cases first, so that they do not start last

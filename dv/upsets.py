@@ -55,7 +55,7 @@ def simulate(case, path, out, work, upset, simulator, timeout):
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
         try:
-            code = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout).returncode
+            code = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=work, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             handle.write(f"no result within {timeout} s\n")
             code = None
