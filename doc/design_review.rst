@@ -364,8 +364,10 @@ results.
        256 entries, and a factor takes two products. Every array has its
        size in the architecture notes, 22,696 words or about 6.5 Mbit in
        all.
-     - No synthesis report of the NTT engine exists yet. The sizes in the
-       architecture notes were counted from the RTL's parameters.
+     - The unit syntheses at the default build (``make synth-gv_ntt_core``
+       and the other units) place register-file macros of 7,260,480 bits
+       in all, check bits included, against the budget of 8 Mbit. Smaller
+       arrays stay in flops and are not counted.
    * - NR8
      - n = 13 at SUB_LOG_MAX 7 with elements 16 and 960 at or above p.
        Element 960 lies in the first tile of pass A and 16 in the second,

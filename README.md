@@ -34,10 +34,35 @@ make lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs the Python packages galois and pytest in `build/venv` and
-runs the test command with that interpreter. A run outside it needs the
-same packages, or `make PYTHON=build/venv/bin/python` after a first CI run.
-Cases listed in `dv/tests/known_issues.txt` still run and are reported, but
-do not fail the suite. The list is empty.
+runs the parts of the command with that interpreter, one make call each.
+Lint and elab run first. Test, coverage, mutants and formal are bound by
+processor time, so they then run side by side, and the log of each is
+printed when all four have ended, with the time of each part. A run
+outside `.ci/run` needs the same packages, or
+`make PYTHON=build/venv/bin/python` after a first CI run. Cases listed in
+`dv/tests/known_issues.txt` still run and are reported, but do not fail the
+suite. The list is empty.
+
+We timed `.ci/run` on clean clones on this machine's eight cores with
+nothing else running. The first run had the parts one after another (the
+proofs beside them) and Verilator's C++ at its default -Os. The second is
+the command as it stands, with its four long parts side by side and the
+C++ at -O1.
+
+| part | parts in turn, -Os | parts side by side, -O1 |
+| --- | --- | --- |
+| lint | 29 s | 29 s |
+| elab | 8 s | 7 s |
+| test | 797 s | 1,543 s |
+| coverage | 1,491 s | 2,098 s |
+| mutants | 224 s | 764 s |
+| formal | 723 s, beside the others | 1,384 s |
+| whole command | 43 minutes | 36 minutes, 260 minutes of processor time |
+
+Both miss the half-hour aim, and a machine with two cores would need more
+than the 120 minutes that CI allows (see the known issues of gv_msm). The
+first run failed in formal, where two proof tasks of one file shared a
+status database, and it now gives each task its own folder.
 
 Each check of the test command covers the two blocks as follows.
 
@@ -47,7 +72,7 @@ Each check of the test command covers the two blocks as follows.
 | `make test` | the model's self-tests, every case of the `ci` suite in `dv/tests/cases` and a 20-trial slice of the upset campaign | the model's self-tests and every case of the `ntt` suite (`make test-ntt` runs the suite alone) |
 | `make elab` | the synthesis lint of both builds, failing on any warning | the same for both builds (`make elab-ntt`) |
 | `make coverage` | every `ci` case again under Verilator | not run, since no NTT case is in the `ci` suite |
-| `make formal` | the scheduler's bounded and progress proofs, the SEC-DED decoder's unbounded proof and their simulation twins | bounded proofs of the core's reorder buffer and of the tile transposer at small sizes, and their simulation twins |
+| `make formal` | the scheduler's bounded and progress proofs, the SEC-DED decoder's check at depth 4 from an unconstrained register state and their simulation twins | bounded proofs of the core's reorder buffer and of the tile transposer at small sizes, and their simulation twins |
 | `make mutants` | 30 planted faults | none |
 
 Other targets run outside the per-landing check:
@@ -187,7 +212,7 @@ is never reached, and on a case that fails to build or run or leaves no
 readable coverage data. Each exclusion is in `dv/coverage_waivers.txt` with
 its reason and the text of the lines it excludes. No cover point is waived.
 `make formal` runs the bounded and progress proofs of the scheduler, the
-unbounded proof of the SEC-DED decoder and their simulation twins, and
+check of the SEC-DED decoder and their simulation twins, and
 `make mutants` runs 30 planted faults, each against the case that kills it.
 In the release runs, on commits that held gv_msm alone, the parts of the
 test command took 811 s (lint, test and elab), 2,419 s (coverage) and
@@ -221,7 +246,7 @@ channel).
 | line and branch coverage of `rtl/` | 97.1 percent of lines, 97.8 percent of branches, 5 of 5 cover points, none waived | 90 percent, every cover point | `make coverage` |
 | planted faults | 30 of 30 killed, none waived, every fault found by its line text | at most 2 waived | `make mutants` |
 | scheduler proofs at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), progress properties to depth 20 in a fair environment, every cover reached, simulation twins passed | | `make formal` |
-| SEC-DED decoder proof | proved unbounded, by k-induction at depth 4, twin passed | | `make formal` |
+| SEC-DED decoder proof | proved unbounded, by k-induction at depth 4, twin passed, in the release runs. `make formal` now checks the decoder's three-stage code path at depth 4 from an unconstrained register state, and the k-induction task runs in `bash dv/formal/run.sh --prove`, which has not been run since | | `make formal` |
 | full size synthesis, ASAP7 slow corner, 2,500 ps | 990,363 cells, 449,372 um^2, worst slack +45 ps | no negative slack | `make synth` |
 | 96-bit layout build synthesis, same corner and clock | 367,244 cells, 105,064 um^2, worst slack +109 ps | no negative slack | `make synth-f96` |
 | 96-bit layout, whole build | not closed. The release run's router was killed for lack of memory after six iterations with 14,118 violations (see Layout) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
@@ -238,7 +263,11 @@ machine was most loaded, so the campaign counts them as failed. Run again
 alone (`python3 dv/upsets.py --first 344 --trials 3`), all three ended
 retried with a correct sum. The campaign's upsets go into bucket words and
 multiplier results only. One trial is a 2^14-point window pass of 251,665
-cycles.
+cycles. Since that run, `dv/upsets.py` sizes the wall-clock limit of a
+trial from the clean trial's time (six times that time, and at least
+600 s), and runs a trial that reaches it again, up to twice, so that a
+loaded machine no longer counts such a trial as failed. The full campaign
+has not been run with it.
 
 #### Runs of release 1.0
 
@@ -310,9 +339,13 @@ Targets and sign-off checks that are missed:
   so the campaign's target is not shown for this release. All 808 trials
   with a result ended in a correct sum, and the 3 without one (a wall-clock
   limit on the loaded machine) ended retried and correct when run again.
-- The CI set aims at half an hour on eight cores. Its parts took about 89
-  minutes in all in the release runs, on a machine loaded by the other
-  release runs, and it has not been timed on an idle machine.
+- The test command aims at half an hour on eight cores and took 36 minutes
+  on this machine's idle cores, with gv_ntt's tests and proofs included
+  (see Building and testing). Coverage is the longest part, because each of
+  the 27 parameter sets of the `ci` cases needs a Verilator build of its
+  own, of five to ten minutes of compile. The command used 260 minutes of
+  processor time, so on two cores it would pass the 120 minutes at which CI
+  stops.
 
 Weak points of the fault handling:
 
@@ -459,12 +492,12 @@ cases of `dv/tests/cases` at that build.
 
 | FIELD_BITS | SUB_LOG_MAX | built or run by |
 | --- | --- | --- |
-| 255 (default) | 12 (default) | `make lint`, `make elab`, `make synth-ntt`, `make synth-ntt-units`, `make test` (7), `make rate-ntt` (1), `make sweep-ntt` (1, a longer core testbench case) |
-| 255 | 6 | `make sweep-ntt` (2) |
+| 255 (default) | 12 (default) | `make lint`, `make elab`, `make synth-ntt-units`, `make test` (8, two of them of the core testbench), `make rate-ntt` (1), `make sweep-ntt` (1, a longer core testbench case) |
+| 255 | 6 | `make test` (1), `make sweep-ntt` (2) |
 | 128 | 6 to 11 | `make sweep-ntt` (top level at 6, 8 and 10, the core testbench at 7 to 11) |
 | 96 | 7 to 12 | `make sweep-ntt` (top level at 7, 9 and 12, the core testbench at 7 to 11) |
-| 64 | 11, 12 | `make sweep-ntt` (top level at 11 and 12, the core testbench at 12) |
-| 64 | 6 | `make test` (45), and as the layout build `syn/gv_ntt_f64.sv`, `make lint` and `make elab` |
+| 64 | 11, 12 | `make test` (1 at 12), `make sweep-ntt` (top level at 11 and 12, the core testbench at 12) |
+| 64 | 6 | `make test` (62, two of them of the core testbench), and as the layout build `syn/gv_ntt_f64.sv`, `make lint` and `make elab` |
 
 ### Measured results
 
@@ -476,47 +509,62 @@ backpressure on 25 percent of cycles on every channel.
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
-| forward coset transform of 2^16 points (five passes) | 0.7398 elements per cycle | at least 0.6 | `make rate-ntt` (ntt_rate_forward_2_16) |
-| batch of 16 inverse transforms of 2^12 points (one pass) | 0.6583 elements per cycle | at least 0.6 | `make test` (ntt_rate_batch_inverse) |
+| forward coset transform of 2^16 points (five passes) | 0.7395 elements per cycle | at least 0.6 | `make rate-ntt` (ntt_rate_forward_2_16) |
+| batch of 16 inverse transforms of 2^12 points (one pass) | 0.6592 elements per cycle | at least 0.6 | `make test` (ntt_rate_batch_inverse) |
 | reads in flight, peak | 24 bursts of 512 bytes | at least 16 | `make test` (ntt_rate_batch_inverse) |
-| inverse coset transform of 2^12 points after a job of the same size, direction and shift | 15,990 cycles | at most 18,384 (4 * 2^12 + 2,000) | `make test` (ntt_rate_latency) |
+| inverse coset transform of 2^12 points after a job of the same size, direction and shift | 16,107 cycles | at most 18,384 (4 * 2^12 + 2,000) | `make test` (ntt_rate_latency) |
 | table setup after reset | 5,776 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of size | 7,140 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of direction | 8,614 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of shift | 1,547 cycles | | `make test` (ntt_rate_latency) |
+| table setup after a change of direction and shift | 13,317 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of size, direction and shift | 14,860 cycles | | `make test` (ntt_rate_latency) |
 | table setup for a job like the one before | 73 cycles | | `make test` (ntt_rate_latency) |
 | table setup after reset, layout build (64 bits, SUB_LOG_MAX 6) | 1,414 cycles | | `make test` (ntt_log_max_forward and the other cases at that build) |
+| parameter sweep | 22 of 22 cases passed (9 top-level, 13 of the core testbench) | pass | `make sweep-ntt` |
+| reorder buffer proof (bit reversal at small sizes) | no counterexample to depth 25, with and without a flush, every cover reached, simulation twins passed | | `make formal` |
+| tile transposer proof (8-bit elements at small tile sides) | no counterexample to depth 20 (28 for square tiles), with and without a flush, every cover reached, simulation twins passed | | `make formal` |
 
 The setup times are read from PERF_SETUP, which the cases print after
-their jobs.
+their jobs. ntt_rate_forward_2_16 runs for four to seven minutes, so it is
+kept out of `make test` to hold the test command near its half-hour aim,
+and `make rate-ntt` runs it.
 
 We synthesized gv_ntt unit by unit at the default build, at 2,500 ps at
 the ASAP7 slow corner with medium effort. The whole design was not
 synthesized in one run, because at about 4.5 million cells it was estimated
-to need 11 GB of memory, and `make synth-ntt` has not been run.
+to need 11 GB of memory, and `make synth-ntt` has not been run. Area is in
+square micrometres and excludes the macros. The RAM column counts the bits
+of the register-file macros that the RAM wrapper chose, check bits
+included.
 
-| unit | cells | area | RAM bits | worst slack | measured by |
+| unit | cells | area | macro bits | worst slack | measured by |
 | --- | --- | --- | --- | --- | --- |
-| gv_ntt_core | 2,642,596 | not entered | not entered | +44.2 ps | `make synth-gv_ntt_core` |
-| gv_ntt_scale | 1,149,401 | not entered | not entered | -27.1 ps (missed) | `make synth-gv_ntt_scale` |
-| gv_ntt_check | 450,640 | not entered | not entered | +29.4 ps | `make synth-gv_ntt_check` |
-| gv_ntt_store | 11,735 | not entered | not entered | +42.3 ps | `make synth-gv_ntt_store` |
-| gv_ntt_xpose | 8,617 | not entered | not entered | +213.5 ps | `make synth-gv_ntt_xpose` |
-| gv_ntt_fetch | 14,027 | not entered | not entered | +275.1 ps | `make synth-gv_ntt_fetch` |
-| gv_ntt_setup | 21,706 | not entered | not entered | +273.0 ps | `make synth-gv_ntt_setup` |
-| gv_ntt_host | 14,116 | not entered | not entered | +216.1 ps | `make synth-gv_ntt_host` |
+| gv_ntt_core | 2,642,596 | 515,277 | 3,932,416 (470 of 128x64, 10 of 64x64, 28 of 32x46) | +44.2 ps | `make synth-gv_ntt_core` |
+| gv_ntt_scale | 1,403,472 | 226,247 | 737,280 (90 of 128x64) | +28.3 ps | `make synth-gv_ntt_scale` |
+| gv_ntt_check | 450,640 | 131,545 | 1,976,384 (240 of 128x64, 7 of 32x46) | +29.4 ps | `make synth-gv_ntt_check` |
+| gv_ntt_setup | 21,732 | 3,418 | none | +342.0 ps | `make synth-gv_ntt_setup` |
+| gv_ntt_fetch | 14,296 | 6,486 | 122,880 (15 of 128x64) | +418.0 ps | `make synth-gv_ntt_fetch` |
+| gv_ntt_host | 14,134 | 2,128 | none | +253.6 ps | `make synth-gv_ntt_host` |
+| gv_ntt_store | 11,546 | 12,949 | 327,680 (40 of 128x64) | +22.5 ps | `make synth-gv_ntt_store` |
+| gv_ntt_xpose | 8,617 | 6,809 | 163,840 (20 of 128x64) | +213.5 ps | `make synth-gv_ntt_xpose` |
 
-The target of every unit is no negative slack at this clock.
+The macros of these units hold 7,260,480 bits in all. The target of every
+unit is no negative slack at this clock. The two
+scaling copies are kept as separate modules in synthesis, because the tool
+otherwise merged their equal registers. That made the shared registers
+drive both copies, which missed the clock by 27.1 ps, and a fault in such a
+register would have hit both copies alike, where the compare cannot see it.
 
 ### Known issues
 
 These items are open for gv_ntt. Missed targets and checks come first.
 
-- gv_ntt_scale misses the clock alone by 27.1 ps
-  (`make synth-gv_ntt_scale`).
 - The whole design has not been synthesized in one run, so there is no
-  timing of the paths between units.
+  timing of the paths between units. The widest of them are the flush from
+  the job controller (about 1,500 loads) and the pass configuration's
+  scaling and transpose selects (about 770), both registered at their
+  source, by reading the RTL.
 - No layout of gv_ntt has been run, neither of the layout build nor unit by
   unit, and no netlist of it has been checked for equivalence or simulated.
 - `make coverage` does not run on gv_ntt, so its line, branch and cover
@@ -526,8 +574,30 @@ These items are open for gv_ntt. Missed targets and checks come first.
 - `make mutants` plants no fault in gv_ntt.
 - There is no upset campaign for gv_ntt, so the target of at least 99
   percent correct results over 1,000 upsets has not been measured. Only the
-  directed upset cases of `make test` (ntt_upset_*) inject upsets.
+  directed upset cases of `make test` (ntt_upset_*) inject upsets. They
+  reach only copy 0 of the scaling stage, the top core stage and digit 0 of
+  the w and h tables, never the h^-1 tables or digits 1 and 2.
+- The testbench's memory model returns write responses in order, so write
+  responses never reorder across IDs.
 - `doc/ntt_architecture.rst` (What the design does not protect) lists the
   flops, the shared read path of the scaling stage, the fetch's per-slot
   records, the address counters and the job controller's configuration
   as places where an upset can end in a wrong result reported as good.
+
+Weak points found by reading the design, which no case shows:
+
+- The descriptor fetch and the record write have no time-out, so a memory
+  that never answers them leaves the engine busy until reset, as
+  `doc/ntt_interface.rst` states. The table builder's flush and cancel
+  states wait for the core to go idle with no bound of their own.
+- With a table fault that does not go away (a broken product copy, say),
+  setup rebuilds the stage twiddles and w tables without end while the
+  fault is held. STATUS.TABLES_READY stays low, CNT_TABLE_MISS keeps
+  counting, and only a reset ends it.
+- A double fault in the reset-time build, or in a rebuild between jobs that
+  the scrubber started, sets STATUS.PFAULT without a record. The testbench
+  has no step that expects that and clears it, so the rule that the ring
+  then resumes is checked only by reading.
+- An uncorrectable core word in the weights stream also rebuilds the stage
+  twiddles, because the core's error does not say which of its RAMs the
+  word came from, which costs setup time after a delay or reorder word.
