@@ -17,7 +17,7 @@ FILELIST = "rtl/gv_msm.f"
 GENERATED = {"gv_curve_pkg.sv"}
 MUTANTS = 30
 MAX_WAIVED = 2
-SKIP_COPY = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir", ".poppy-*")
+SKIP_COPY = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir")
 
 # Lines that hold no logic of their own
 STRUCTURE = re.compile(
