@@ -54,11 +54,9 @@ def simulate(case, path, out, work, upset, simulator, timeout):
     with log.open("w") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
-        try:
-            code = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=work, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
+        code, _ = run_tests.simulate(cmd, handle, timeout)
+        if code is None:
             handle.write(f"no result within {timeout} s\n")
-            code = None
     lines = log.read_text(errors="replace").splitlines()
     if code != 0:
         lines.append(f"EXIT {code}")
