@@ -106,6 +106,9 @@ def verdict(lines):
     passed = "TEST PASSED" in lines and not any(line.startswith("EXIT") for line in lines)
     if kind == "escape":
         return "escape"
+    timed_out = next((line for line in lines if line.startswith("no result")), "")
+    if timed_out:
+        return f"failed ({timed_out})"
     if not applied:
         return "not applied"
     if kind in CORRECT + ("flagged",) and passed:
