@@ -34,6 +34,7 @@
 #define GV_NTT_STATUS_WERR         (1u << 2)
 #define GV_NTT_STATUS_HALTED       (1u << 3)
 #define GV_NTT_STATUS_TABLES_READY (1u << 4)
+#define GV_NTT_STATUS_RTIMEOUT     (1u << 5)
 
 /* RINGS, 128-BYTE DESCRIPTOR SLOTS */
 #define GV_NTT_REG_DRING_BASE_LO   0x020u
@@ -52,6 +53,7 @@
 #define GV_NTT_IRQ_ERROR           (1u << 1)
 #define GV_NTT_IRQ_PFAULT          (1u << 2)
 #define GV_NTT_IRQ_WERR            (1u << 3)
+#define GV_NTT_IRQ_RTIMEOUT        (1u << 4)
 
 /* SCRUBBING OF THE TABLES */
 #define GV_NTT_REG_SCRUB_CTRL      0x050u

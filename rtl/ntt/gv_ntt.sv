@@ -142,7 +142,7 @@ module gv_ntt
   logic [LOG_BITS-1:0] setup_log_n;
   logic [FE-1:0] setup_shift, setup_shift_inv;
   logic setup_shift_done, setup_shift_ok, setup_ready, setup_tables_ready, setup_fault;
-  logic setup_table_miss, setup_pass_active, scrub_enable, scrub_corrected, scrub_lost;
+  logic setup_table_miss, setup_pass_active, setup_hold, scrub_enable, scrub_corrected, scrub_lost;
   logic [AXIL_DATA_BITS-1:0] setup_cycles, scrub_interval;
 
   // SCALE BUILD PORT
@@ -289,6 +289,7 @@ module gv_ntt
       .setup_table_miss_i   (setup_table_miss),
       .setup_cycles_i       (setup_cycles),
       .setup_pass_active_o  (setup_pass_active),
+      .setup_hold_o         (setup_hold),
       .scrub_enable_o       (scrub_enable),
       .scrub_interval_o     (scrub_interval),
       .scrub_corrected_i    (scrub_corrected),
@@ -557,6 +558,7 @@ module gv_ntt
       .table_miss_o     (setup_table_miss),
       .setup_cycles_o   (setup_cycles),
       .pass_active_i    (setup_pass_active),
+      .hold_i           (setup_hold),
       .scrub_enable_i   (scrub_enable),
       .scrub_interval_i (scrub_interval),
       .scrub_corrected_o(scrub_corrected),

@@ -140,6 +140,7 @@ module gv_ntt_host
     input  logic                  setup_table_miss_i,
     input  logic [          31:0] setup_cycles_i,
     output logic                  setup_pass_active_o,
+    output logic                  setup_hold_o,
     output logic                  scrub_enable_o,
     output logic [          31:0] scrub_interval_o,
     input  logic                  scrub_corrected_i,
@@ -160,13 +161,13 @@ module gv_ntt_host
   // Every unit output that steers the job controller is registered here, so
   // no path runs from a unit's logic into the controller's next state.
   logic units_idle_q, fetch_done_q, xpose_done_q, check_done_q, store_written_q, store_werr_q;
-  logic bad_q, progress_q;
+  logic bad_q, progress_q, ring_progress_q;
   ntt_reason_e bad_reason_q;
   logic [gv_ntt_pkg::INDEX_BITS-1:0] bad_index_q;
   pass_err_t unit_err_q;
   logic [ECC_SOURCES-1:0] corrected_q, uncorrected_q;
   logic setup_ready_q, tables_ready_q, shift_done_q, shift_ok_q, setup_fault_q;
-  logic rd_beat_valid, store_w_fire, store_b_fire;
+  logic rd_beat_valid, store_w_fire, store_b_fire, ring_progress;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,6 +181,7 @@ module gv_ntt_host
       bad_reason_q <= NRSN_NONE;
       bad_index_q <= '0;
       progress_q <= 1'b0;
+      ring_progress_q <= 1'b0;
       unit_err_q <= '0;
       corrected_q <= '0;
       uncorrected_q <= '0;
@@ -200,6 +202,7 @@ module gv_ntt_host
       bad_reason_q <= fetch_bad_reason_i;
       bad_index_q <= fetch_bad_index_i;
       progress_q <= fetch_slot_i || rd_beat_valid || store_w_fire || store_b_fire;
+      ring_progress_q <= ring_progress;
       unit_err_q <= fetch_err_i | xpose_err_i | scale_err_i | core_err_i | check_err_i |
           store_err_i;
       corrected_q <= {
@@ -244,7 +247,7 @@ module gv_ntt_host
   logic enable, abort, halted;
   logic [AXI_ADDR_BITS-1:0] dring_base, cring_base;
   logic [RING_BITS-1:0] ring_mask, ring_tail, ring_head;
-  logic busy, done_ok, done_error, werr, pfault, retry, timeout, pass_event;
+  logic busy, done_ok, done_error, werr, pfault, retry, timeout, rtimeout, pass_event;
   logic [31:0] pass_timeout;
 
   // READ AND WRITE MASTERS
@@ -290,6 +293,7 @@ module gv_ntt_host
       .enable_o         (enable),
       .abort_o          (abort),
       .halted_o         (halted),
+      .pfault_o         (setup_hold_o),
       .dring_base_o     (dring_base),
       .cring_base_o     (cring_base),
       .ring_mask_o      (ring_mask),
@@ -302,6 +306,7 @@ module gv_ntt_host
       .pfault_i         (pfault),
       .retry_i          (retry),
       .timeout_i        (timeout),
+      .rtimeout_i       (rtimeout),
       .pass_i           (pass_event),
       .tables_ready_i   (tables_ready_q),
       .ecc_corrected_i  (corrected_count),
@@ -338,6 +343,7 @@ module gv_ntt_host
       .pfault_o         (pfault),
       .retry_o          (retry),
       .timeout_o        (timeout),
+      .rtimeout_o       (rtimeout),
       .pass_o           (pass_event),
       .pass_timeout_i   (pass_timeout),
       .desc_req_valid_o (desc_req_valid),
@@ -356,6 +362,7 @@ module gv_ntt_host
       .record_channel_i (!store_owner_q),
       .units_idle_i     (units_idle_q),
       .progress_i       (progress_q),
+      .ring_progress_i  (ring_progress_q),
       .fetch_done_i     (fetch_done_q),
       .xpose_done_i     (xpose_done_q),
       .check_done_i     (check_done_q),
@@ -525,6 +532,14 @@ module gv_ntt_host
   assign store_b_valid_o = m_axi_bvalid_i && bready_q && (m_axi_bid_i == NTT_ID_STORE);
   assign store_b_resp_o = m_axi_bresp_i;
   assign rec_bvalid = m_axi_bvalid_i && bready_q && (m_axi_bid_i == NTT_ID_RECORD);
+
+  // RING TRANSFER PROGRESS
+  // Handshakes of the descriptor fetch and of the record burst, for the
+  // time-out of those waits. Array traffic left over from a drain that timed
+  // out is not progress of the ring.
+  assign ring_progress = (m_axi_arvalid_o && m_axi_arready_i && (m_axi_arid_o == NTT_ID_DESC)) ||
+      (m_axi_rvalid_i && m_axi_rready_o && (m_axi_rid_i == NTT_ID_DESC)) ||
+      (rec_awvalid && rec_awready) || (rec_wvalid && rec_wready) || rec_bvalid;
 
   // UNUSED OUTPUTS
   logic unused_record;

@@ -28,6 +28,7 @@ module gv_ntt_job
     output logic                     pfault_o,
     output logic                     retry_o,
     output logic                     timeout_o,
+    output logic                     rtimeout_o,
     output logic                     pass_o,
     input  logic [             31:0] pass_timeout_i,
 
@@ -54,6 +55,7 @@ module gv_ntt_job
     // UNIT STATUS, REGISTERED
     input logic                                     units_idle_i,
     input logic                                     progress_i,
+    input logic                                     ring_progress_i,  // descriptor or record
     input logic                                     fetch_done_i,
     input logic                                     xpose_done_i,
     input logic                                     check_done_i,
@@ -217,6 +219,7 @@ module gv_ntt_job
   logic [gv_ntt_pkg::INDEX_BITS-1:0] index_q;
   logic [RECORD_COUNT_BITS-1:0] retries_q, passes_q;
   logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q, pass_evt_q;
+  logic rtimeout_evt_q, fetch_late_q, record_late_q;
   logic record_sent_q;
 
   gv_ntt_job_ring u_ring (
@@ -248,9 +251,19 @@ module gv_ntt_job
       !(record_resp_i inside {RESP_SLVERR, RESP_DECERR});
 
   // SETTLE AND TIME-OUT COUNTS
-  logic settled, timed, timeout_fire;
+  // The descriptor fetch and the record write share the pass count, with
+  // their own progress. Each of them times out once at most, and the engine
+  // then goes on waiting for the answer.
+  logic settled, timed, timeout_fire, fetch_wait, record_wait, ring_wait, ring_end, ring_fire;
 
-  assign timed = (state_q inside {J_RUN, J_STOP, J_FLUSH});
+  assign fetch_wait = (state_q inside {J_DESC_REQ, J_DESC_BEATS});
+  assign record_wait = (state_q inside {J_RECORD_REQ, J_RECORD_WAIT});
+  assign ring_wait = fetch_wait || record_wait;
+  assign timed = ring_wait || (state_q inside {J_RUN, J_STOP, J_FLUSH});
+  assign ring_end = ((state_q == J_DESC_BEATS) && desc_beat_valid_i && desc_beat_i.last) ||
+      ((state_q == J_RECORD_WAIT) && record_done_i);
+  assign ring_fire = timeout_fire && !ring_end &&
+      ((fetch_wait && !fetch_late_q) || (record_wait && !record_late_q));
 
   gv_ntt_job_timer #(
       .SETTLE(SETTLE)
@@ -259,7 +272,7 @@ module gv_ntt_job
       .rst_ni        (rst_ni),
       .moved_i       (moved),
       .timed_i       (timed),
-      .progress_i    (progress_i),
+      .progress_i    (ring_wait ? ring_progress_i : progress_i),
       .pass_timeout_i(pass_timeout_i),
       .settled_o     (settled),
       .fire_o        (timeout_fire)
@@ -304,6 +317,9 @@ module gv_ntt_job
       retry_evt_q <= 1'b0;
       timeout_evt_q <= 1'b0;
       pass_evt_q <= 1'b0;
+      rtimeout_evt_q <= 1'b0;
+      fetch_late_q <= 1'b0;
+      record_late_q <= 1'b0;
       record_sent_q <= 1'b0;
     end else begin
       check_start_q <= 1'b0;
@@ -318,6 +334,14 @@ module gv_ntt_job
       retry_evt_q <= 1'b0;
       timeout_evt_q <= 1'b0;
       pass_evt_q <= 1'b0;
+      rtimeout_evt_q <= 1'b0;
+
+      if (ring_fire) begin
+        timeout_evt_q <= 1'b1;
+        rtimeout_evt_q <= 1'b1;
+        if (fetch_wait) fetch_late_q <= 1'b1;
+        else record_late_q <= 1'b1;
+      end
 
       // An abort is held for the job that is running when it is written.
       if (abort_i) abort_q <= 1'b1;
@@ -348,9 +372,8 @@ module gv_ntt_job
           end
           // The halt reaches halted_i a cycle after the job ends, so the
           // job's own fault pulses also hold the fetch.
-          if (enable_i && !halted_i && !pfault_q && !werr_q && tables_ready_i &&
-              !(setup_fault_i && !fault_told_q) &&
-              ring_pending) begin
+          if (enable_i && !halted_i && !pfault_q && !werr_q && !rtimeout_evt_q &&
+              tables_ready_i && !setup_fault_i && ring_pending) begin
             state_q <= J_ADDR_LOW;
           end
         end
@@ -364,6 +387,8 @@ module gv_ntt_job
           fail_pass_q <= PASS_ONE;
           index_q <= '0;
           record_sent_q <= 1'b0;
+          fetch_late_q <= 1'b0;
+          record_late_q <= 1'b0;
           state_q <= J_ADDR_HIGH;
         end
 
@@ -379,7 +404,11 @@ module gv_ntt_job
           if (desc_beat_valid_i) begin
             if (desc_beat_i.resp inside {RESP_SLVERR, RESP_DECERR}) desc_error_q <= 1'b1;
             if (desc_beat_i.last) begin
-              if (desc_error_q || (desc_beat_i.resp inside {RESP_SLVERR, RESP_DECERR})) begin
+              // A fetch that timed out is dropped and fetched again once
+              // the host has cleared the halt.
+              if (fetch_late_q) begin
+                state_q <= J_IDLE;
+              end else if (desc_error_q || (desc_beat_i.resp inside {RESP_SLVERR, RESP_DECERR})) begin
                 status_q <= NST_DESC_ERROR;
                 reason_q <= NRSN_BUS_ERROR;
                 state_q  <= J_RECORD_REQ;
@@ -402,8 +431,8 @@ module gv_ntt_job
               reason_q <= check_reason;
               state_q  <= J_RECORD_REQ;
             end else if (setup_fault_i && !fault_told_q) begin
-              // The prepare would clear a fault that came after the job
-              // left idle, so the job ends with it instead.
+              // A fault that came after the job left idle ends it before
+              // any of its tables is asked for.
               status_q <= NST_PERM_FAULT;
               reason_q <= NRSN_TABLE;
               fault_told_q <= 1'b1;
@@ -668,6 +697,7 @@ module gv_ntt_job
   assign pfault_o = pfault_q;
   assign retry_o = retry_evt_q;
   assign timeout_o = timeout_evt_q;
+  assign rtimeout_o = rtimeout_evt_q;
   assign pass_o = pass_evt_q;
 
   // UNUSED FIELDS
@@ -690,6 +720,10 @@ module gv_ntt_job
   `GV_ASSERT(retry_once, retry_o |-> $past(!retry_q))
   `GV_ASSERT(timeout_in_pass, timeout_o |-> $past(timed))
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
+  `GV_ASSERT(rtimeout_in_ring_wait, rtimeout_o |-> $past(ring_wait))
+  `GV_ASSERT(rtimeout_single, rtimeout_o |=> !rtimeout_o)
+  `GV_ASSERT(late_fetch_no_record, fetch_late_q && (state_q == J_DESC_BEATS) |=>
+             (state_q inside {J_DESC_BEATS, J_IDLE}))
   `GV_ASSERT(prepare_after_check, prepare_o |-> $past(check_done && (check_reason == NRSN_NONE)))
   `GV_ASSERT(setup_requests_apart, !(prepare_o && rebuild_o))
   `GV_ASSERT(record_on_record_channel, (state_q == J_RECORD_WAIT) |-> record_channel_i)

@@ -36,6 +36,7 @@ module gv_ntt_regs
     output logic                     enable_o,
     output logic                     abort_o,
     output logic                     halted_o,
+    output logic                     pfault_o,
     output logic [AXI_ADDR_BITS-1:0] dring_base_o,
     output logic [AXI_ADDR_BITS-1:0] cring_base_o,
     output logic [    RING_BITS-1:0] ring_mask_o,
@@ -50,6 +51,7 @@ module gv_ntt_regs
     input logic pfault_i,
     input logic retry_i,
     input logic timeout_i,
+    input logic rtimeout_i,
     input logic pass_i,
 
     // ENGINE EVENTS
@@ -123,7 +125,16 @@ module gv_ntt_regs
   localparam int IRQ_ERROR = 1;
   localparam int IRQ_PFAULT = 2;
   localparam int IRQ_WERR = 3;
-  localparam int IRQ_BITS = 4;
+  localparam int IRQ_RTIMEOUT = 4;
+  localparam int IRQ_BITS = 5;
+
+  // STATUS BITS
+  localparam int ST_BUSY = 0;
+  localparam int ST_PFAULT = 1;
+  localparam int ST_WERR = 2;
+  localparam int ST_HALTED = 3;
+  localparam int ST_TABLES_READY = 4;
+  localparam int ST_RTIMEOUT = 5;
 
   function automatic logic mapped(input reg_addr_t addr);
     unique case (addr)
@@ -229,7 +240,7 @@ module gv_ntt_regs
 
   // CONTROL AND RING REGISTERS
   logic enable_q, abort_q;
-  logic pfault_q, werr_q;
+  logic pfault_q, werr_q, rtimeout_q;
   logic [AXIL_DATA_BITS-1:SLOT_ALIGN_BITS] dring_lo_q, cring_lo_q;
   reg_data_t dring_hi_q, cring_hi_q;
   logic [RING_LOG2_BITS-1:0] ring_log2_q;
@@ -253,7 +264,7 @@ module gv_ntt_regs
   assign cring_hi_write = merge(cring_hi_q, byte_mask, write_bits);
   assign log2_write = merge({27'd0, ring_log2_q}, byte_mask, write_bits);
   assign tail_write = merge({16'd0, ring_tail_q}, byte_mask, write_bits);
-  assign irq_enable_write = merge({28'd0, irq_enable_q}, byte_mask, write_bits);
+  assign irq_enable_write = merge({27'd0, irq_enable_q}, byte_mask, write_bits);
   assign scrub_ctrl_write = merge({31'd0, scrub_enable_q}, byte_mask, write_bits);
   assign scrub_interval_write = merge(scrub_interval_q, byte_mask, write_bits);
   assign pass_timeout_merged = merge(pass_timeout_q, byte_mask, write_bits);
@@ -268,6 +279,7 @@ module gv_ntt_regs
   assign irq_set[IRQ_ERROR] = done_error_i;
   assign irq_set[IRQ_PFAULT] = pfault_i;
   assign irq_set[IRQ_WERR] = werr_i;
+  assign irq_set[IRQ_RTIMEOUT] = rtimeout_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,6 +287,7 @@ module gv_ntt_regs
       abort_q <= 1'b0;
       pfault_q <= 1'b0;
       werr_q <= 1'b0;
+      rtimeout_q <= 1'b0;
       dring_lo_q <= '0;
       dring_hi_q <= '0;
       cring_lo_q <= '0;
@@ -292,8 +305,9 @@ module gv_ntt_regs
       abort_q <= wr_ctrl && write_bits[1];
 
       // Hardware sets win over a clear in the same cycle.
-      pfault_q <= (pfault_q && !(wr_status && write_bits[1])) || pfault_i;
-      werr_q <= (werr_q && !(wr_status && write_bits[2])) || werr_i;
+      pfault_q <= (pfault_q && !(wr_status && write_bits[ST_PFAULT])) || pfault_i;
+      werr_q <= (werr_q && !(wr_status && write_bits[ST_WERR])) || werr_i;
+      rtimeout_q <= (rtimeout_q && !(wr_status && write_bits[ST_RTIMEOUT])) || rtimeout_i;
       irq_status_q <= (irq_status_q & ~(wr_irq_status ? write_bits[IRQ_BITS-1:0] : '0)) | irq_set;
 
       if (wr_dring_lo) dring_lo_q <= dring_lo_write[AXIL_DATA_BITS-1:SLOT_ALIGN_BITS];
@@ -321,7 +335,8 @@ module gv_ntt_regs
 
   assign enable_o = enable_q;
   assign abort_o = abort_q;
-  assign halted_o = pfault_q || werr_q;
+  assign halted_o = pfault_q || werr_q || rtimeout_q;
+  assign pfault_o = pfault_q;
   assign dring_base_o = {dring_hi_q, dring_lo_q, SLOT_ALIGN_BITS'(0)};
   assign cring_base_o = {cring_hi_q, cring_lo_q, SLOT_ALIGN_BITS'(0)};
   assign ring_mask_o = ring_mask;
@@ -416,8 +431,15 @@ module gv_ntt_regs
       REG_PARAM0: read_value = PARAM0_VALUE;
       REG_PARAM1: read_value = PARAM1_VALUE;
       REG_CTRL: read_value = {31'd0, enable_q};
-      REG_STATUS:
-      read_value = {27'd0, tables_ready_i, pfault_q || werr_q, werr_q, pfault_q, busy_i};
+      REG_STATUS: begin
+        read_value = '0;
+        read_value[ST_BUSY] = busy_i;
+        read_value[ST_PFAULT] = pfault_q;
+        read_value[ST_WERR] = werr_q;
+        read_value[ST_HALTED] = pfault_q || werr_q || rtimeout_q;
+        read_value[ST_TABLES_READY] = tables_ready_i;
+        read_value[ST_RTIMEOUT] = rtimeout_q;
+      end
       REG_DRING_BASE_LO: read_value = {dring_lo_q, SLOT_ALIGN_BITS'(0)};
       REG_DRING_BASE_HI: read_value = dring_hi_q;
       REG_CRING_BASE_LO: read_value = {cring_lo_q, SLOT_ALIGN_BITS'(0)};
@@ -425,8 +447,8 @@ module gv_ntt_regs
       REG_RING_LOG2: read_value = {27'd0, ring_log2_q};
       REG_RING_HEAD: read_value = {16'd0, ring_head_i};
       REG_RING_TAIL: read_value = {16'd0, ring_tail_q & ring_mask};
-      REG_IRQ_STATUS: read_value = {28'd0, irq_status_q};
-      REG_IRQ_ENABLE: read_value = {28'd0, irq_enable_q};
+      REG_IRQ_STATUS: read_value = {27'd0, irq_status_q};
+      REG_IRQ_ENABLE: read_value = {27'd0, irq_enable_q};
       REG_SCRUB_CTRL: read_value = {31'd0, scrub_enable_q};
       REG_SCRUB_INTERVAL: read_value = scrub_interval_q;
       REG_PASS_TIMEOUT: read_value = pass_timeout_q;
@@ -500,5 +522,7 @@ module gv_ntt_regs
   `GV_ASSERT(ring_log2_range, ring_log2_q <= RING_LOG2_BITS'(RING_LOG2_MAX))
   `GV_ASSERT(tail_in_ring, $stable(ring_log2_q) |-> ((ring_tail_q & ~ring_mask) == '0))
   `GV_ASSERT(done_one_kind, !(done_ok_i && done_error_i))
+  `GV_ASSERT(halted_by_rtimeout, rtimeout_q |-> halted_o)
+  `GV_ASSERT(rtimeout_held, rtimeout_q && !(wr_status && write_bits[ST_RTIMEOUT]) |=> rtimeout_q)
 
 endmodule

@@ -26,6 +26,7 @@ module gv_ntt_setup
     output logic                              table_miss_o,
     output logic [gv_pkg::AXIL_DATA_BITS-1:0] setup_cycles_o,
     input  logic                              pass_active_i,
+    input  logic                              hold_i,          // STATUS.PFAULT
     input  logic                              scrub_enable_i,
     input  logic [gv_pkg::AXIL_DATA_BITS-1:0] scrub_interval_i,
     output logic                              scrub_corrected_o,
@@ -155,14 +156,18 @@ module gv_ntt_setup
 
   top_state_e state_q;
   setup_cmd_t cmd_q, next_cmd;
-  logic cmd_valid_q, fault_q;
+  logic cmd_valid_q, fault_q, hold_q, blocked, fault_cleared;
   logic job_turn, job_pending, need_build, need_any, nothing_to_build;
   logic [1:0] eval_count_q;
 
-  // A held fault stops the job's builds and checks until the next prepare,
-  // but the stage twiddles and the tables of w are still rebuilt whenever
-  // they are invalid. Otherwise no descriptor could be fetched to clear it.
-  assign job_turn = job_valid_q && !fault_q;
+  // Nothing is built from a table fault until the host has cleared the
+  // permanent fault that reports it, so a fault that persists cannot rebuild
+  // without end. The clear starts a new pair of attempts. A build that is
+  // running when the host sees a permanent fault is cancelled, and its table
+  // stays invalid.
+  assign blocked = fault_q || hold_i;
+  assign fault_cleared = hold_q && !hold_i;
+  assign job_turn = job_valid_q && !blocked;
   assign job_pending = job_valid_q && (check_pending_q || eval_pending_q);
 
   always_comb begin
@@ -172,6 +177,8 @@ module gv_ntt_setup
     if (job_turn && check_pending_q) begin
       next_cmd.kind = CMD_CHECK;
     end else if (job_turn && eval_pending_q) begin
+      need_build = 1'b0;
+    end else if (blocked) begin
       need_build = 1'b0;
     end else if (!twiddle_valid_q) begin
       next_cmd.kind = CMD_TWIDDLE;
@@ -201,7 +208,7 @@ module gv_ntt_setup
   end
 
   assign need_any = need_build || job_pending;
-  assign nothing_to_build = fault_q ? !need_build : !need_any;
+  assign nothing_to_build = blocked || !need_any;
 
   // BUILDER
   logic build_busy, build_done, build_check_ok, build_miss, build_fault;
@@ -214,7 +221,7 @@ module gv_ntt_setup
       !((cmd_q.kind == CMD_FACTOR) && (cmd_q.group == GROUP_W));
   assign host_event = prepare_i || rebuild_i || abort_i;
   assign build_cancel = (state_q inside {T_LAUNCH, T_BUILD}) &&
-      (abort_i || rebuild_i || (prepare_i && job_cmd));
+      (abort_i || rebuild_i || hold_i || (prepare_i && job_cmd));
 
   gv_ntt_setup_build #(
       .FIELD_BITS (FIELD_BITS),
@@ -318,7 +325,7 @@ module gv_ntt_setup
   logic [gv_pkg::AXIL_DATA_BITS-1:0] session_cycles_q, setup_cycles_q;
   logic done_taken;
 
-  assign done_taken = build_done && !abort_i && !rebuild_i && !(prepare_i && job_cmd);
+  assign done_taken = build_done && !abort_i && !rebuild_i && !hold_i && !(prepare_i && job_cmd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,6 +352,7 @@ module gv_ntt_setup
       weight_inv_q <= '0;
       weight_log_q <= '0;
       fault_q <= 1'b0;
+      hold_q <= 1'b0;
       miss_q <= 1'b0;
       shift_done_q <= 1'b0;
       shift_ok_q <= 1'b0;
@@ -357,6 +365,7 @@ module gv_ntt_setup
     end else begin
       cmd_valid_q <= 1'b0;
       shift_done_q <= 1'b0;
+      hold_q <= hold_i;
       miss_q <= build_miss;
       corrected_q <= build_corrected || scrub_fix;
       lost_q <= build_lost || scrub_loss;
@@ -504,6 +513,16 @@ module gv_ntt_setup
         check_pending_q <= 1'b0;
         eval_pending_q <= 1'b0;
       end
+
+      // The job that met the fault has ended, so only the stage twiddles and
+      // the tables of w are rebuilt after the clear.
+      if (fault_cleared) begin
+        fault_q <= 1'b0;
+        core_failed_q <= 1'b0;
+        job_valid_q <= 1'b0;
+        check_pending_q <= 1'b0;
+        eval_pending_q <= 1'b0;
+      end
       if (prepare_i) begin
         job_valid_q <= 1'b1;
         job_log_n_q <= log_n_i;
@@ -513,7 +532,6 @@ module gv_ntt_setup
         job_hinv_q <= coset_i ? shift_inv_i : FIELD_BITS'(1);
         check_pending_q <= coset_i;
         eval_pending_q <= 1'b1;
-        fault_q <= 1'b0;
         core_failed_q <= 1'b0;
         session_q <= 1'b1;
         session_cycles_q <= '0;
@@ -526,7 +544,7 @@ module gv_ntt_setup
   // ready_o is a function of registers alone, so it falls in the first
   // cycle of a scrub read or a build.
   assign ready_o = job_valid_q && !job_pending && reset_ok && job_ok && (state_q == T_IDLE) &&
-      !build_busy && !scrub_busy && !fault_q;
+      !build_busy && !scrub_busy && !blocked;
   assign tables_ready_o = reset_ok;
   assign fault_o = fault_q;
   assign table_miss_o = miss_q;
@@ -561,7 +579,7 @@ module gv_ntt_setup
       setup_weight_range,
       tbl_we_o && tbl_wref_o.table_id == TBL_WEIGHT |-> (tbl_wref_o.bank < 2) && (int'(tbl_wref_o.addr) < (M_MAX >> tbl_wref_o.bank)))
   `GV_ASSERT(setup_ready_tables, ready_o |-> tables_ready_o)
-  `GV_ASSERT(setup_fault_builds_reset_tables, cmd_valid_q && fault_q |-> !job_cmd)
+  `GV_ASSERT(setup_nothing_while_blocked, cmd_valid_q |-> !$past(blocked))
   `GV_ASSERT(
       setup_check_before_build,
       (state_q == T_LAUNCH) && job_valid_q && job_coset_q && (cmd_q.kind != CMD_CHECK) && job_cmd |-> !check_pending_q)
