@@ -10,6 +10,7 @@ lib/gv_ram_1r1w.sv
 lib/gv_secded_enc.sv
 lib/gv_secded_dec.sv
 lib/gv_ecc_ram.sv
+lib/gv_table_req.sv
 lib/gv_modadd.sv
 lib/gv_fmul_step.sv
 lib/gv_fmul_fold.sv

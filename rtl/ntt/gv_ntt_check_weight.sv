@@ -50,36 +50,40 @@ module gv_ntt_check_weight
   localparam int STAGES = MUL_STAGE + MUL_LATENCY;
 
   // TABLE PORT REQUESTS
+  // The bank of a weight request is its region.
   logic wr_q, rd_q;
   logic wr_region_q, rd_region_q;
   logic [SUB_LOG_MAX-1:0] wr_addr_q, rd_addr_q;
   logic [FIELD_BITS-1:0] wr_data_q;
-  logic wr_own, rd_own;
 
-  assign wr_own = tbl_we_i && (tbl_wref_i.table_id == TBL_WEIGHT);
-  assign rd_own = tbl_re_i && (tbl_rref_i.table_id == TBL_WEIGHT);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_q <= 1'b0;
-      rd_q <= 1'b0;
-    end else begin
-      wr_q <= wr_own;
-      rd_q <= rd_own;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_own) begin
-      wr_region_q <= tbl_wref_i.bank[0];
-      wr_addr_q   <= SUB_LOG_MAX'(tbl_wref_i.addr);
-      wr_data_q   <= tbl_wdata_i;
-    end
-    if (rd_own) begin
-      rd_region_q <= tbl_rref_i.bank[0];
-      rd_addr_q   <= SUB_LOG_MAX'(tbl_rref_i.addr);
-    end
-  end
+  gv_table_req #(
+      .ID_BITS      ($bits(table_e)),
+      .OWN_ID       (TBL_WEIGHT),
+      .REF_BANK_BITS(TABLE_BANK_BITS),
+      .REF_ADDR_BITS(TABLE_ADDR_BITS),
+      .BANK_BITS    (1),
+      .ADDR_BITS    (SUB_LOG_MAX),
+      .DATA_BITS    (FIELD_BITS)
+  ) u_table_req (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (tbl_we_i),
+      .wid_i  (tbl_wref_i.table_id),
+      .wbank_i(tbl_wref_i.bank),
+      .waddr_i(tbl_wref_i.addr),
+      .wdata_i(tbl_wdata_i),
+      .re_i   (tbl_re_i),
+      .rid_i  (tbl_rref_i.table_id),
+      .rbank_i(tbl_rref_i.bank),
+      .raddr_i(tbl_rref_i.addr),
+      .we_o   (wr_q),
+      .wbank_o(wr_region_q),
+      .waddr_o(wr_addr_q),
+      .wdata_o(wr_data_q),
+      .re_o   (rd_q),
+      .rbank_o(rd_region_q),
+      .raddr_o(rd_addr_q)
+  );
 
   // WEIGHT TABLES
   logic [REGIONS-1:0] pass_re, scrub_re, weight_rvalid, weight_corrected, weight_lost;
@@ -197,13 +201,7 @@ module gv_ntt_check_weight
 
   // UNUSED
   logic unused_signals;
-  assign unused_signals = ^{
-    tbl_wref_i.bank[TABLE_BANK_BITS-1:1],
-    tbl_rref_i.bank[TABLE_BANK_BITS-1:1],
-    weight_rvalid,
-    mul_valid,
-    unused_tag
-  };
+  assign unused_signals = ^{weight_rvalid, mul_valid, unused_tag};
 
   // ASSERTIONS
   `GV_ASSERT_KNOWN(weight_take_known, take_i)
@@ -213,12 +211,8 @@ module gv_ntt_check_weight
   `GV_ASSERT(check_in_product, elem_q[STAGES] |-> mul_valid)
   `GV_ASSERT(check_scrub_beside_pass, (pass_re & scrub_re) == '0)
   `GV_ASSERT(check_write_beside_pass, wr_q |-> !take_i)
-  `GV_ASSERT(check_write_region, wr_own |-> (int'(tbl_wref_i.bank) < REGIONS))
-  `GV_ASSERT(check_write_addr,
-             wr_own |-> (int'(tbl_wref_i.addr) < (M_MAX >> int'(tbl_wref_i.bank[0]))))
-  `GV_ASSERT(check_read_region, rd_own |-> (int'(tbl_rref_i.bank) < REGIONS))
-  `GV_ASSERT(check_read_addr,
-             rd_own |-> (int'(tbl_rref_i.addr) < (M_MAX >> int'(tbl_rref_i.bank[0]))))
+  `GV_ASSERT(check_write_addr, wr_q |-> (int'(wr_addr_q) < (M_MAX >> int'(wr_region_q))))
+  `GV_ASSERT(check_read_addr, rd_q |-> (int'(rd_addr_q) < (M_MAX >> int'(rd_region_q))))
 
 `ifdef GV_ASSERT_ON
   // SCRUB ORDER
@@ -228,7 +222,9 @@ module gv_ntt_check_weight
     if (!rst_ni) begin
       model_scrub_q <= '0;
     end else begin
-      model_scrub_q <= {model_scrub_q[TABLE_READ_LATENCY-1:1], rd_own};
+      model_scrub_q <= {
+        model_scrub_q[TABLE_READ_LATENCY-1:1], tbl_re_i && (tbl_rref_i.table_id == TBL_WEIGHT)
+      };
     end
   end
 

@@ -123,27 +123,49 @@ module gv_ntt_core
   // Requests are registered once, then go to the stage that owns the bank.
   // Bank 0 belongs to the span-1 stage, whose only factor is one, so it has
   // no storage, and a read of it returns the Montgomery one.
+  localparam int TWIDDLE_ADDR_BITS = STAGES - 1;  // span of the top stage
+
   logic table_we_q, table_re_q;
-  table_ref_t table_wref_q, table_rref_q;
+  logic [TABLE_BANK_BITS-1:0] table_wbank_q, table_rbank_q;
+  logic [TWIDDLE_ADDR_BITS-1:0] table_waddr_q, table_raddr_q;
   logic [ FIELD_BITS-1:0] table_wdata_q;
   logic [RAM_LATENCY-1:0] one_read_q;
 
+  gv_table_req #(
+      .ID_BITS      ($bits(table_e)),
+      .OWN_ID       (TBL_TWIDDLE),
+      .REF_BANK_BITS(TABLE_BANK_BITS),
+      .REF_ADDR_BITS(TABLE_ADDR_BITS),
+      .BANK_BITS    (TABLE_BANK_BITS),
+      .ADDR_BITS    (TWIDDLE_ADDR_BITS),
+      .DATA_BITS    (FIELD_BITS)
+  ) u_table_req (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (tbl_we_i),
+      .wid_i  (tbl_wref_i.table_id),
+      .wbank_i(tbl_wref_i.bank),
+      .waddr_i(tbl_wref_i.addr),
+      .wdata_i(tbl_wdata_i),
+      .re_i   (tbl_re_i),
+      .rid_i  (tbl_rref_i.table_id),
+      .rbank_i(tbl_rref_i.bank),
+      .raddr_i(tbl_rref_i.addr),
+      .we_o   (table_we_q),
+      .wbank_o(table_wbank_q),
+      .waddr_o(table_waddr_q),
+      .wdata_o(table_wdata_q),
+      .re_o   (table_re_q),
+      .rbank_o(table_rbank_q),
+      .raddr_o(table_raddr_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_we_q <= 1'b0;
-      table_re_q <= 1'b0;
       one_read_q <= '0;
     end else begin
-      table_we_q <= tbl_we_i && (tbl_wref_i.table_id == TBL_TWIDDLE);
-      table_re_q <= tbl_re_i && (tbl_rref_i.table_id == TBL_TWIDDLE);
-      one_read_q <= {one_read_q[RAM_LATENCY-2:0], table_re_q && (table_rref_q.bank == '0)};
+      one_read_q <= {one_read_q[RAM_LATENCY-2:0], table_re_q && (table_rbank_q == '0)};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    table_wref_q  <= tbl_wref_i;
-    table_rref_q  <= tbl_rref_i;
-    table_wdata_q <= tbl_wdata_i;
   end
 
   // STAGES
@@ -166,8 +188,8 @@ module gv_ntt_core
     localparam int SPAN_BITS = (d > 0) ? d : 1;
     logic stage_we, stage_re;
 
-    assign stage_we = table_we_q && (int'(table_wref_q.bank) == d);
-    assign stage_re = table_re_q && (int'(table_rref_q.bank) == d);
+    assign stage_we = table_we_q && (int'(table_wbank_q) == d);
+    assign stage_re = table_re_q && (int'(table_rbank_q) == d);
 
     gv_ntt_core_stage #(
         .FIELD_BITS(FIELD_BITS),
@@ -186,10 +208,10 @@ module gv_ntt_core
         .out_empty_o       (chain_empty[d]),
         .out_data_o        (chain_data[d]),
         .table_we_i        (stage_we),
-        .table_waddr_i     (SPAN_BITS'(table_wref_q.addr)),
+        .table_waddr_i     (SPAN_BITS'(table_waddr_q)),
         .table_wdata_i     (table_wdata_q),
         .table_re_i        (stage_re),
-        .table_raddr_i     (SPAN_BITS'(table_rref_q.addr)),
+        .table_raddr_i     (SPAN_BITS'(table_raddr_q)),
         .table_rvalid_o    (stage_rvalid[d]),
         .table_rdata_o     (stage_rdata[d]),
         .table_rcorrected_o(stage_rcorrected[d]),
@@ -274,7 +296,7 @@ module gv_ntt_core
 
   // UNUSED CONFIGURATION
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i, table_wref_q.table_id, table_rref_q.table_id};
+  assign unused_cfg = ^cfg_i;
 
   // ASSERTIONS
   logic twiddle_write, twiddle_read;

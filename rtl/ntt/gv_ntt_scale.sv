@@ -159,32 +159,35 @@ module gv_ntt_scale
   logic [BANK_SEL_BITS-1:0] wr_bank_q, rd_bank_q;
   logic [DIGIT_ADDR_BITS-1:0] wr_addr_q, rd_addr_q;
   logic [FIELD_BITS-1:0] wr_data_q;
-  logic wr_own, rd_own;
 
-  assign wr_own = tbl_we_i && (tbl_wref_i.table_id == TBL_FACTOR);
-  assign rd_own = tbl_re_i && (tbl_rref_i.table_id == TBL_FACTOR);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_q <= 1'b0;
-      rd_q <= 1'b0;
-    end else begin
-      wr_q <= wr_own;
-      rd_q <= rd_own;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_own) begin
-      wr_bank_q <= BANK_SEL_BITS'(tbl_wref_i.bank);
-      wr_addr_q <= DIGIT_ADDR_BITS'(tbl_wref_i.addr);
-      wr_data_q <= tbl_wdata_i;
-    end
-    if (rd_own) begin
-      rd_bank_q <= BANK_SEL_BITS'(tbl_rref_i.bank);
-      rd_addr_q <= DIGIT_ADDR_BITS'(tbl_rref_i.addr);
-    end
-  end
+  gv_table_req #(
+      .ID_BITS      ($bits(table_e)),
+      .OWN_ID       (TBL_FACTOR),
+      .REF_BANK_BITS(TABLE_BANK_BITS),
+      .REF_ADDR_BITS(TABLE_ADDR_BITS),
+      .BANK_BITS    (BANK_SEL_BITS),
+      .ADDR_BITS    (DIGIT_ADDR_BITS),
+      .DATA_BITS    (FIELD_BITS)
+  ) u_table_req (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (tbl_we_i),
+      .wid_i  (tbl_wref_i.table_id),
+      .wbank_i(tbl_wref_i.bank),
+      .waddr_i(tbl_wref_i.addr),
+      .wdata_i(tbl_wdata_i),
+      .re_i   (tbl_re_i),
+      .rid_i  (tbl_rref_i.table_id),
+      .rbank_i(tbl_rref_i.bank),
+      .raddr_i(tbl_rref_i.addr),
+      .we_o   (wr_q),
+      .wbank_o(wr_bank_q),
+      .waddr_o(wr_addr_q),
+      .wdata_o(wr_data_q),
+      .re_o   (rd_q),
+      .rbank_o(rd_bank_q),
+      .raddr_o(rd_addr_q)
+  );
 
   // FACTOR TABLES
   // The datapath reads the three tables of the pass's base with the digits
@@ -368,10 +371,8 @@ module gv_ntt_scale
   `GV_ASSERT(scale_copies_tag_alike, copy_build_valid[0] |-> (build_tag[0] == build_tag[1]))
   `GV_ASSERT(scale_read_base, rd_valid[0] |-> (rd_base[0] != BASE_NONE))
   `GV_ASSERT(scale_delay_data, delay_elem_q[DIGIT_STAGE] |-> ##3 delay_rvalid)
-  `GV_ASSERT(scale_write_bank, wr_own |-> (int'(tbl_wref_i.bank) < FACTOR_BANKS))
-  `GV_ASSERT(scale_write_addr, wr_own |-> (int'(tbl_wref_i.addr) < FACTOR_DEPTH))
-  `GV_ASSERT(scale_read_bank, rd_own |-> (int'(tbl_rref_i.bank) < FACTOR_BANKS))
-  `GV_ASSERT(scale_read_addr, rd_own |-> (int'(tbl_rref_i.addr) < FACTOR_DEPTH))
+  `GV_ASSERT(scale_write_bank, wr_q |-> (int'(wr_bank_q) < FACTOR_BANKS))
+  `GV_ASSERT(scale_read_bank, rd_q |-> (int'(rd_bank_q) < FACTOR_BANKS))
   `GV_ASSERT(scale_scrub_beside_pass, (pass_re & scrub_re) == '0)
   `GV_ASSERT(scale_write_beside_pass, wr_q |-> !rd_valid[0])
 
@@ -393,7 +394,9 @@ module gv_ntt_scale
       model_valid_q <= flush_i ? '0 : {model_valid_q[LATENCY-1:1], in_valid_i};
       model_empty_q <= {model_empty_q[LATENCY-1:1], in_empty_i};
       model_build_q <= flush_i ? '0 : {model_build_q[BUILD_LATENCY-1:1], build_valid_i};
-      model_scrub_q <= {model_scrub_q[TABLE_READ_LATENCY-1:1], rd_own};
+      model_scrub_q <= {
+        model_scrub_q[TABLE_READ_LATENCY-1:1], tbl_re_i && (tbl_rref_i.table_id == TBL_FACTOR)
+      };
     end
   end
 

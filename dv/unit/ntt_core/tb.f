@@ -7,6 +7,7 @@
 ../../../rtl/lib/gv_secded_enc.sv
 ../../../rtl/lib/gv_secded_dec.sv
 ../../../rtl/lib/gv_ecc_ram.sv
+../../../rtl/lib/gv_table_req.sv
 ../../../rtl/lib/gv_modadd.sv
 ../../../rtl/lib/gv_fmul_step.sv
 ../../../rtl/lib/gv_fmul_fold.sv
