@@ -337,7 +337,7 @@ module gv_ntt_job
       rtimeout_evt_q <= 1'b0;
 
       if (ring_fire) begin
-        timeout_evt_q <= 1'b1;
+        timeout_evt_q  <= 1'b1;
         rtimeout_evt_q <= 1'b1;
         if (fetch_wait) fetch_late_q <= 1'b1;
         else record_late_q <= 1'b1;
@@ -722,8 +722,8 @@ module gv_ntt_job
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
   `GV_ASSERT(rtimeout_in_ring_wait, rtimeout_o |-> $past(ring_wait))
   `GV_ASSERT(rtimeout_single, rtimeout_o |=> !rtimeout_o)
-  `GV_ASSERT(late_fetch_no_record, fetch_late_q && (state_q == J_DESC_BEATS) |=>
-             (state_q inside {J_DESC_BEATS, J_IDLE}))
+  `GV_ASSERT(late_fetch_no_record,
+             fetch_late_q && (state_q == J_DESC_BEATS) |=> (state_q inside {J_DESC_BEATS, J_IDLE}))
   `GV_ASSERT(prepare_after_check, prepare_o |-> $past(check_done && (check_reason == NRSN_NONE)))
   `GV_ASSERT(setup_requests_apart, !(prepare_o && rebuild_o))
   `GV_ASSERT(record_on_record_channel, (state_q == J_RECORD_WAIT) |-> record_channel_i)

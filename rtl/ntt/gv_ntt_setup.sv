@@ -26,7 +26,7 @@ module gv_ntt_setup
     output logic                              table_miss_o,
     output logic [gv_pkg::AXIL_DATA_BITS-1:0] setup_cycles_o,
     input  logic                              pass_active_i,
-    input  logic                              hold_i,          // STATUS.PFAULT
+    input  logic                              hold_i,             // STATUS.PFAULT
     input  logic                              scrub_enable_i,
     input  logic [gv_pkg::AXIL_DATA_BITS-1:0] scrub_interval_i,
     output logic                              scrub_corrected_o,
