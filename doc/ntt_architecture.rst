@@ -82,7 +82,10 @@ latency ``L = CB / 16 + 4``, 24 at 255 bits and 12 at 64 bits), gv_modadd
 data three cycles after the read, and a write that reaches the array one
 cycle late, so a read of the same entry must come two or more cycles after
 it),
-gv_fifo, gv_rst_sync, gv_axi_rd and gv_axi_wr. Cross-unit types are in
+gv_table_req (the request registers of one table on the table bus, which
+take the requests of the table's own ``table_id`` one cycle late, in the
+core, the scaling stage and the checksum weights), gv_fifo, gv_rst_sync,
+gv_axi_rd and gv_axi_wr. Cross-unit types are in
 ``gv_ntt_pkg`` and the setup's own commands in ``gv_ntt_setup_pkg``.
 
 The stream between units
@@ -398,10 +401,17 @@ the product tag marks stale results) and restarts at its own table. A
 weights attempt that failed on a core word ends its command instead, and
 setup marks the stage twiddles invalid, so they are rebuilt before the
 weights are tried again. A second failure of the same table sets
-``fault``, which only the next prepare clears.
-While it is held, setup builds nothing for a job but still rebuilds invalid
-stage twiddles and ``w`` tables, because the ring fetches the descriptor
-whose prepare clears the fault only when ``TABLES_READY`` is set.
+``fault``.
+
+Setup builds nothing while ``fault`` or its ``hold`` input is set.
+``hold`` is ``STATUS.PFAULT``, which the job controller sets for the fault
+by the job's record or, outside a job, at once. A build that is running
+when ``hold`` rises is cancelled like an abort. The falling edge of
+``hold`` (the host's clear) clears ``fault`` and drops the job, so setup
+then rebuilds only the invalid stage twiddles and ``w`` tables, each as a
+new command with its own pair of attempts. The job controller fetches no
+descriptor while ``fault`` is set, so a job never starts between the clear
+and the end of that rebuild.
 
 The scrubber (gv_ntt_setup_scrub) reads one word of a valid table every
 ``SCRUB_INTERVAL`` cycles while setup has nothing to build and no pass is
@@ -442,8 +452,16 @@ Within a running pass the controller takes events in this order:
 #. an abort
 #. a time-out of a first attempt
 
-The stall count for PASS_TIMEOUT runs while a pass runs, drains or
-flushes, and restarts with every change of state.
+The stall count for PASS_TIMEOUT (gv_ntt_job_timer) runs while a pass
+runs, drains or flushes, and restarts with every change of state. The same
+count runs in the descriptor fetch (request and beats) and the record write
+(request and response), where the progress is the host's registered OR of
+the AR, R, AW, W and B handshakes of ID 0 that belong to those transfers
+(a separate input, so late array beats do not count). A time-out there
+raises ``rtimeout`` once per transfer, which sets ``STATUS.RTIMEOUT`` and
+halts the ring, and the controller stays in its state until the transfer
+ends. A fetch that timed out returns to idle on its last beat without a
+record, so the same slot is fetched again after the clear.
 
 The store owns AW and W from the arming of a pass until it has no burst
 left in the middle, and the record writer owns them otherwise. The owner
@@ -574,6 +592,9 @@ Checks and recovery
    * - PASS_TIMEOUT
      - hangs in a pass, its drain or its flush
      - pass failed, or permanent fault in a drain or flush
+   * - PASS_TIMEOUT
+     - no answer to the descriptor fetch or the record write
+     - ``STATUS.RTIMEOUT``, ring halted, the transfer still waited for
 
 The checksum input is taken after input scaling and the output before
 output scaling, so the scaling copies cover what the checksum does not. A

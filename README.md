@@ -468,7 +468,9 @@ weights through the core.
   through both scaling copies, and a scrubber for the long-lived tables.
 - Retry of a failed pass from its input array after every table is rebuilt,
   a permanent-fault flag after a second failure, and a pass time-out
-  (PASS_TIMEOUT, 2^20 cycles without progress at reset).
+  (PASS_TIMEOUT, 2^20 cycles without progress at reset) that also covers the
+  descriptor fetch and the record write, which then halt the ring with
+  STATUS.RTIMEOUT.
 - Descriptor checks (sizes, alignment, the end of the address space and
   overlaps in 65 bits, the shift below p and h * shift_inv = 1), with the
   reason code in the completion record.
@@ -586,14 +588,11 @@ These items are open for gv_ntt. Missed targets and checks come first.
 
 Weak points found by reading the design, which no case shows:
 
-- The descriptor fetch and the record write have no time-out, so a memory
-  that never answers them leaves the engine busy until reset, as
-  `doc/ntt_interface.rst` states. The table builder's flush and cancel
-  states wait for the core to go idle with no bound of their own.
-- With a table fault that does not go away (a broken product copy, say),
-  setup rebuilds the stage twiddles and w tables without end while the
-  fault is held. STATUS.TABLES_READY stays low, CNT_TABLE_MISS keeps
-  counting, and only a reset ends it.
+- The table builder's flush and cancel states wait for the core to go idle
+  with no bound of their own.
+- A record write that waits for the write channel behind a data burst left
+  in its middle by a drain that timed out is timed from its request, before
+  its AWVALID, as `doc/ntt_interface.rst` (Pass time-out) states.
 - A double fault in the reset-time build, or in a rebuild between jobs that
   the scrubber started, sets STATUS.PFAULT without a record. The testbench
   has no step that expects that and clears it, so the rule that the ring
