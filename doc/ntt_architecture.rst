@@ -455,9 +455,10 @@ Within a running pass the controller takes events in this order:
 The stall count for PASS_TIMEOUT (gv_ntt_job_timer) runs while a pass
 runs, drains or flushes, and restarts with every change of state. The same
 count runs in the descriptor fetch (request and beats) and the record write
-(request and response), where the progress is the host's registered OR of
-the AR, R, AW, W and B handshakes of ID 0 that belong to those transfers
-(a separate input, so late array beats do not count). A time-out there
+(request and response), where the progress is the host's OR of the AR, R,
+AW, W and B handshakes of ID 0 that belong to those transfers (a separate
+input, unregistered, so late array beats do not count and the flag is set
+within three cycles of the count reaching PASS_TIMEOUT). A time-out there
 raises ``rtimeout`` once per transfer, which sets ``STATUS.RTIMEOUT`` and
 halts the ring, and the controller stays in its state until the transfer
 ends. A fetch that timed out returns to idle on its last beat without a

@@ -161,7 +161,7 @@ module gv_ntt_host
   // Every unit output that steers the job controller is registered here, so
   // no path runs from a unit's logic into the controller's next state.
   logic units_idle_q, fetch_done_q, xpose_done_q, check_done_q, store_written_q, store_werr_q;
-  logic bad_q, progress_q, ring_progress_q;
+  logic bad_q, progress_q;
   ntt_reason_e bad_reason_q;
   logic [gv_ntt_pkg::INDEX_BITS-1:0] bad_index_q;
   pass_err_t unit_err_q;
@@ -181,7 +181,6 @@ module gv_ntt_host
       bad_reason_q <= NRSN_NONE;
       bad_index_q <= '0;
       progress_q <= 1'b0;
-      ring_progress_q <= 1'b0;
       unit_err_q <= '0;
       corrected_q <= '0;
       uncorrected_q <= '0;
@@ -202,7 +201,6 @@ module gv_ntt_host
       bad_reason_q <= fetch_bad_reason_i;
       bad_index_q <= fetch_bad_index_i;
       progress_q <= fetch_slot_i || rd_beat_valid || store_w_fire || store_b_fire;
-      ring_progress_q <= ring_progress;
       unit_err_q <= fetch_err_i | xpose_err_i | scale_err_i | core_err_i | check_err_i |
           store_err_i;
       corrected_q <= {
@@ -362,7 +360,7 @@ module gv_ntt_host
       .record_channel_i (!store_owner_q),
       .units_idle_i     (units_idle_q),
       .progress_i       (progress_q),
-      .ring_progress_i  (ring_progress_q),
+      .ring_progress_i  (ring_progress),
       .fetch_done_i     (fetch_done_q),
       .xpose_done_i     (xpose_done_q),
       .check_done_i     (check_done_q),
@@ -536,7 +534,9 @@ module gv_ntt_host
   // RING TRANSFER PROGRESS
   // Handshakes of the descriptor fetch and of the record burst, for the
   // time-out of those waits. Array traffic left over from a drain that timed
-  // out is not progress of the ring.
+  // out is not progress of the ring. These go to the stall count unregistered,
+  // so that STATUS.RTIMEOUT is set within three cycles of the count reaching
+  // PASS_TIMEOUT, and the paths are short.
   assign ring_progress = (m_axi_arvalid_o && m_axi_arready_i && (m_axi_arid_o == NTT_ID_DESC)) ||
       (m_axi_rvalid_i && m_axi_rready_o && (m_axi_rid_i == NTT_ID_DESC)) ||
       (rec_awvalid && rec_awready) || (rec_wvalid && rec_wready) || rec_bvalid;

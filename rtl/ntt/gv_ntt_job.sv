@@ -219,7 +219,7 @@ module gv_ntt_job
   logic [gv_ntt_pkg::INDEX_BITS-1:0] index_q;
   logic [RECORD_COUNT_BITS-1:0] retries_q, passes_q;
   logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q, pass_evt_q;
-  logic rtimeout_evt_q, fetch_late_q, record_late_q;
+  logic fetch_late_q, record_late_q;
   logic record_sent_q;
 
   gv_ntt_job_ring u_ring (
@@ -317,7 +317,6 @@ module gv_ntt_job
       retry_evt_q <= 1'b0;
       timeout_evt_q <= 1'b0;
       pass_evt_q <= 1'b0;
-      rtimeout_evt_q <= 1'b0;
       fetch_late_q <= 1'b0;
       record_late_q <= 1'b0;
       record_sent_q <= 1'b0;
@@ -334,11 +333,9 @@ module gv_ntt_job
       retry_evt_q <= 1'b0;
       timeout_evt_q <= 1'b0;
       pass_evt_q <= 1'b0;
-      rtimeout_evt_q <= 1'b0;
 
       if (ring_fire) begin
-        timeout_evt_q  <= 1'b1;
-        rtimeout_evt_q <= 1'b1;
+        timeout_evt_q <= 1'b1;
         if (fetch_wait) fetch_late_q <= 1'b1;
         else record_late_q <= 1'b1;
       end
@@ -372,8 +369,8 @@ module gv_ntt_job
           end
           // The halt reaches halted_i a cycle after the job ends, so the
           // job's own fault pulses also hold the fetch.
-          if (enable_i && !halted_i && !pfault_q && !werr_q && !rtimeout_evt_q &&
-              tables_ready_i && !setup_fault_i && ring_pending) begin
+          if (enable_i && !halted_i && !pfault_q && !werr_q && tables_ready_i &&
+              !setup_fault_i && ring_pending) begin
             state_q <= J_ADDR_LOW;
           end
         end
@@ -697,7 +694,7 @@ module gv_ntt_job
   assign pfault_o = pfault_q;
   assign retry_o = retry_evt_q;
   assign timeout_o = timeout_evt_q;
-  assign rtimeout_o = rtimeout_evt_q;
+  assign rtimeout_o = ring_fire;
   assign pass_o = pass_evt_q;
 
   // UNUSED FIELDS
@@ -720,7 +717,7 @@ module gv_ntt_job
   `GV_ASSERT(retry_once, retry_o |-> $past(!retry_q))
   `GV_ASSERT(timeout_in_pass, timeout_o |-> $past(timed))
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
-  `GV_ASSERT(rtimeout_in_ring_wait, rtimeout_o |-> $past(ring_wait))
+  `GV_ASSERT(rtimeout_in_ring_wait, rtimeout_o |-> ring_wait)
   `GV_ASSERT(rtimeout_single, rtimeout_o |=> !rtimeout_o)
   `GV_ASSERT(late_fetch_no_record,
              fetch_late_q && (state_q == J_DESC_BEATS) |=> (state_q inside {J_DESC_BEATS, J_IDLE}))
