@@ -590,9 +590,12 @@ Weak points found by reading the design, which no case shows:
 
 - The table builder's flush and cancel states wait for the core to go idle
   with no bound of their own.
-- A record write that waits for the write channel behind a data burst left
-  in its middle by a drain that timed out is timed from its request, before
-  its AWVALID, as `doc/ntt_interface.rst` (Pass time-out) states.
+- After a drain that timed out, the ring transfer time-out can start before
+  the transfer's own valid. A record write that waits for the write channel
+  behind a data burst left in its middle is timed from its request, as
+  `doc/ntt_interface.rst` (Pass time-out) states, and a descriptor fetch
+  that waits behind array reads still queued for ARREADY is timed from its
+  request too, which that document does not state.
 - A double fault in the reset-time build, or in a rebuild between jobs that
   the scrubber started, sets STATUS.PFAULT without a record. The testbench
   has no step that expects that and clears it, so the rule that the ring
