@@ -592,10 +592,9 @@ Weak points found by reading the design, which no case shows:
   with no bound of their own.
 - After a drain that timed out, the ring transfer time-out can start before
   the transfer's own valid. A record write that waits for the write channel
-  behind a data burst left in its middle is timed from its request, as
-  `doc/ntt_interface.rst` (Pass time-out) states, and a descriptor fetch
-  that waits behind array reads still queued for ARREADY is timed from its
-  request too, which that document does not state.
+  behind a data burst left in its middle, and a descriptor fetch that waits
+  behind array reads still queued for ARREADY, are timed from their request,
+  as `doc/ntt_interface.rst` (Pass time-out) states.
 - A double fault in the reset-time build, or in a rebuild between jobs that
   the scrubber started, sets STATUS.PFAULT without a record. The testbench
   has no step that expects that and clears it, so the rule that the ring
