@@ -42,6 +42,7 @@ module tb_axi_mem
 );
 
   localparam int B_LATENCY = 8;
+  localparam int B_SPREAD = 24;  // extra write response latency drawn per burst when reordering
   localparam int MAX_ERRORS = 64;  // error ranges, unmapped memory included
   localparam int MAX_STALLS = 16;
 
@@ -77,6 +78,17 @@ module tb_axi_mem
   int unsigned stall_reads[MAX_STALLS];
   int stall_count = 0;
 
+  // ADDRESS HOLDS
+  longint unsigned ar_hold_addr[MAX_STALLS];
+  int unsigned ar_hold_cycles[MAX_STALLS];
+  bit ar_hold_used[MAX_STALLS];
+  int ar_hold_count = 0;
+  bit ar_hold_on = 1'b0;  // the AR at ar_hold_at is not taken
+  logic [AXI_ADDR_BITS-1:0] ar_hold_at = '0;
+  longint unsigned ar_hold_until = 0;  // zero until the held AR is first valid
+  int ar_hold_index = 0;
+  logic ar_go;
+
   // TRAFFIC STATE
   burst_t reads[$];
   burst_t writes[$];
@@ -88,6 +100,7 @@ module tb_axi_mem
   int unsigned window_peak = 0;  // since the last restart_peak()
   int unsigned seed = 0;
   bit seed_pending = 1'b0;
+  int b_pick = 0;
 
   // HOST SIDE ACCESS
   function automatic void write_beat(input longint unsigned addr,
@@ -141,6 +154,30 @@ module tb_axi_mem
     stall_count++;
   endfunction
 
+  // The next AR at ADDR is not taken for CYCLES cycles from its first valid cycle.
+  function automatic void add_ar_hold(input longint unsigned addr, input int unsigned cycles);
+    if (ar_hold_count >= MAX_STALLS) begin
+      $fatal(1, "memory: more than %0d address holds", MAX_STALLS);
+    end
+    ar_hold_addr[ar_hold_count]   = addr;
+    ar_hold_cycles[ar_hold_count] = cycles;
+    ar_hold_used[ar_hold_count]   = 1'b0;
+    ar_hold_count++;
+  endfunction
+
+  // Arms the next unused hold, so that ARREADY is already low in the first cycle of its AR.
+  function automatic void arm_ar_hold();
+    for (int i = 0; i < ar_hold_count; i++) begin
+      if (ar_hold_used[i]) continue;
+      ar_hold_used[i] = 1'b1;
+      ar_hold_on      = 1'b1;
+      ar_hold_at      = ar_hold_addr[i];
+      ar_hold_until   = 0;
+      ar_hold_index   = i;
+      return;
+    end
+  endfunction
+
   function automatic longint unsigned stall_of(input logic [AXI_ADDR_BITS-1:0] addr);
     longint unsigned extra = 0;
     for (int i = 0; i < stall_count; i++) begin
@@ -164,6 +201,26 @@ module tb_axi_mem
       if (addr >= error_lo[i] && addr < error_hi[i]) return error_resp[i];
     end
     return RESP_OKAY;
+  endfunction
+
+  function automatic longint unsigned write_latency();
+    return reorder ? B_LATENCY + $urandom % B_SPREAD : B_LATENCY;
+  endfunction
+
+  // A burst whose response is due and that is the oldest of its ID, drawn at random across IDs
+  // when reordering, or -1.
+  function automatic int pick_response();
+    int pick = -1;
+    int ready_count = 0;
+    bit [15:0] seen = '0;
+    foreach (bresps[i]) begin
+      if (seen[bresps[i].id]) continue;
+      seen[bresps[i].id] = 1'b1;
+      if (bresps[i].due > cycle) continue;
+      ready_count++;
+      if (pick < 0 || (reorder && ($urandom % ready_count) == 0)) pick = i;
+    end
+    return pick;
   endfunction
 
   function automatic bit go();
@@ -204,12 +261,14 @@ module tb_axi_mem
   endfunction
 
   // CHANNELS
+  assign arready_o = ar_go && !(ar_hold_on && araddr_i == ar_hold_at);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reads.delete();
       writes.delete();
       bresps.delete();
-      arready_o <= 1'b0;
+      ar_go     <= 1'b0;
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
       rvalid_o  <= 1'b0;
@@ -228,6 +287,15 @@ module tb_axi_mem
       end
 
       // READ ADDRESS
+      if (!ar_hold_on) arm_ar_hold();
+      if (ar_hold_on && arvalid_i && araddr_i == ar_hold_at) begin
+        if (ar_hold_until == 0) begin
+          ar_hold_until = cycle + ar_hold_cycles[ar_hold_index];
+          $display("NOTE memory holds the AR at %h for %0d cycles, memory cycle %0d", ar_hold_at,
+                   ar_hold_cycles[ar_hold_index], cycle);
+        end
+        if (cycle + 1 >= ar_hold_until) ar_hold_on = 1'b0;
+      end
       if (arvalid_i && arready_o) begin
         burst_t burst;
         check_read(arid_i, araddr_i, arlen_i);
@@ -240,7 +308,7 @@ module tb_axi_mem
         if (reads.size() > outstanding_peak) outstanding_peak = reads.size();
         if (reads.size() > window_peak) window_peak = reads.size();
       end
-      arready_o <= go();
+      ar_go <= go();
 
       // READ DATA
       if (rvalid_o && rready_i) begin
@@ -315,7 +383,7 @@ module tb_axi_mem
             bresp_t rsp;
             rsp.id   = writes[0].id;
             rsp.resp = write_resp;
-            rsp.due  = cycle + B_LATENCY;
+            rsp.due  = cycle + write_latency();
             bresps.push_back(rsp);
             writes.delete(0);
             write_resp = RESP_OKAY;
@@ -326,12 +394,16 @@ module tb_axi_mem
 
       // WRITE RESPONSE
       if (bvalid_o && bready_i) begin
-        bresps.delete(0);
+        bresps.delete(b_pick);
         bvalid_o <= 1'b0;
-      end else if (!bvalid_o && bresps.size() > 0 && bresps[0].due <= cycle && go()) begin
-        bvalid_o <= 1'b1;
-        bid_o    <= bresps[0].id;
-        bresp_o  <= bresps[0].resp;
+      end else if (!bvalid_o) begin
+        int pick = pick_response();
+        if (pick >= 0 && go()) begin
+          b_pick = pick;
+          bvalid_o <= 1'b1;
+          bid_o    <= bresps[pick].id;
+          bresp_o  <= bresps[pick].resp;
+        end
       end
     end
   end

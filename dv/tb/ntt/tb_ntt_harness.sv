@@ -34,6 +34,7 @@ module tb_ntt_harness
   localparam logic [AXI_ID_BITS-1:0] ID_RECORD_WRITE = 4'd0;
   localparam logic [AXI_ID_BITS-1:0] ID_DATA_WRITE = 4'd1;
   localparam int B_LATENCY = 8;
+  localparam int B_SPREAD = 24;  // extra write response latency drawn per burst when reordering
   localparam int MAX_WRITE_ERRORS = 16;
   localparam int WINDOW_BYTES = 512;
 
@@ -208,6 +209,16 @@ module tb_ntt_harness
   longint unsigned hold_addr[MAX_WRITE_ERRORS];
   longint unsigned hold_cycles[MAX_WRITE_ERRORS];
   int hold_count = 0;
+  longint unsigned aw_hold_addr[MAX_WRITE_ERRORS];
+  longint unsigned aw_hold_cycles[MAX_WRITE_ERRORS];
+  bit aw_hold_is_w[MAX_WRITE_ERRORS];  // hold WREADY of the burst rather than its AWREADY
+  int aw_hold_count = 0;
+  bit aw_hold_on = 1'b0;  // the AW at aw_hold_at is not taken
+  logic [AXI_ADDR_BITS-1:0] aw_hold_at = '0;
+  longint unsigned aw_hold_until = 0;  // zero until the held AW is first valid
+  longint unsigned w_hold_until = 0;  // zero until the held burst heads the data queue
+  int b_pick = 0;
+  logic aw_go;
   int protocol_errors = 0;
   longint unsigned cycle = 0;
 
@@ -221,14 +232,80 @@ module tb_ntt_harness
     werr_count++;
   endfunction
 
-  // The response of the next write burst at ADDR comes CYCLES later than usual, and the bursts
-  // after it wait behind it.
+  // The response of the next write burst at ADDR comes CYCLES later than usual, and the later
+  // bursts of its ID wait behind it.
   function automatic void add_write_hold(input longint unsigned addr, input longint unsigned cycles);
     if (hold_count >= MAX_WRITE_ERRORS) $fatal(1, "memory: more than %0d held write responses",
                                                MAX_WRITE_ERRORS);
     hold_addr[hold_count]   = addr;
     hold_cycles[hold_count] = cycles;
     hold_count++;
+  endfunction
+
+  // The next AW at ADDR (W_CHANNEL 0), or the data of the next burst at ADDR (W_CHANNEL 1), is
+  // not taken for CYCLES cycles.
+  function automatic void add_address_hold(input longint unsigned addr, input longint unsigned cycles,
+                                           input bit w_channel);
+    if (aw_hold_count >= MAX_WRITE_ERRORS) $fatal(1, "memory: more than %0d write channel holds",
+                                                  MAX_WRITE_ERRORS);
+    aw_hold_addr[aw_hold_count]   = addr;
+    aw_hold_cycles[aw_hold_count] = cycles;
+    aw_hold_is_w[aw_hold_count]   = w_channel;
+    aw_hold_count++;
+  endfunction
+
+  function automatic int find_address_hold(input longint unsigned addr, input bit w_channel);
+    for (int i = 0; i < aw_hold_count; i++)
+      if (aw_hold_addr[i] == addr && aw_hold_is_w[i] == w_channel && aw_hold_cycles[i] != 0)
+        return i;
+    return -1;
+  endfunction
+
+  function automatic bit w_held();
+    int index;
+    if (writes.size() == 0) return 1'b0;
+    if (w_hold_until != 0) begin
+      if (cycle < w_hold_until) return 1'b1;
+      w_hold_until = 0;
+      return 1'b0;
+    end
+    index = find_address_hold(writes[0].addr, 1'b1);
+    if (index < 0 || writes[0].beat != 0) return 1'b0;
+    w_hold_until = cycle + aw_hold_cycles[index];
+    $display("NOTE memory holds the write data at %h for %0d cycles", writes[0].addr,
+             aw_hold_cycles[index]);
+    aw_hold_cycles[index] = 0;
+    return 1'b1;
+  endfunction
+
+  function automatic void arm_aw_hold();
+    for (int i = 0; i < aw_hold_count; i++)
+      if (!aw_hold_is_w[i] && aw_hold_cycles[i] != 0) begin
+        aw_hold_on    = 1'b1;
+        aw_hold_at    = aw_hold_addr[i];
+        aw_hold_until = 0;
+        return;
+      end
+  endfunction
+
+  function automatic longint unsigned write_latency();
+    return u_mem.reorder ? B_LATENCY + $urandom % B_SPREAD : B_LATENCY;
+  endfunction
+
+  // A burst whose response is due and that is the oldest of its ID, drawn at random across IDs
+  // when reordering, or -1.
+  function automatic int pick_response();
+    int pick = -1;
+    int ready_count = 0;
+    bit [15:0] seen = '0;
+    foreach (responses[i]) begin
+      if (seen[responses[i].id]) continue;
+      seen[responses[i].id] = 1'b1;
+      if (responses[i].due > cycle) continue;
+      ready_count++;
+      if (pick < 0 || (u_mem.reorder && ($urandom % ready_count) == 0)) pick = i;
+    end
+    return pick;
   endfunction
 
   function automatic longint unsigned take_write_hold(input longint unsigned addr);
@@ -274,11 +351,14 @@ module tb_ntt_harness
     return ($urandom % 100) >= u_mem.stall_percent;
   endfunction
 
+  assign m_awready = aw_go && !(aw_hold_on && m_awaddr == aw_hold_at);
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writes.delete();
       responses.delete();
-      m_awready <= 1'b0;
+      w_hold_until = 0;
+      aw_go <= 1'b0;
       m_wready  <= 1'b0;
       m_bvalid  <= 1'b0;
       m_bid     <= '0;
@@ -297,6 +377,19 @@ module tb_ntt_harness
       end
 
       // WRITE ADDRESS
+      if (!aw_hold_on) arm_aw_hold();
+      if (aw_hold_on && m_awvalid && m_awaddr == aw_hold_at) begin
+        automatic int index = find_address_hold(aw_hold_at, 1'b0);
+        if (aw_hold_until == 0) begin
+          aw_hold_until = cycle + aw_hold_cycles[index];
+          $display("NOTE memory holds the AW at %h for %0d cycles", aw_hold_at,
+                   aw_hold_cycles[index]);
+        end
+        if (cycle + 1 >= aw_hold_until) begin
+          aw_hold_cycles[index] = 0;
+          aw_hold_on = 1'b0;
+        end
+      end
       if (m_awvalid && m_awready) begin
         automatic write_t burst;
         if (m_awsize != 3'd5) protocol_error($sformatf("AWSIZE %0d", m_awsize));
@@ -318,7 +411,7 @@ module tb_ntt_harness
         burst.due  = 0;
         writes.push_back(burst);
       end
-      m_awready <= go();
+      aw_go <= go();
 
       // WRITE DATA
       if (m_wvalid && !m_awvalid && writes.size() == 0)
@@ -336,22 +429,29 @@ module tb_ntt_harness
           if (write_resp_at(addr) != RESP_OKAY) writes[0].resp = write_resp_at(addr);
           writes[0].beat++;
           if (writes[0].beat > writes[0].len) begin
-            writes[0].due = cycle + B_LATENCY + take_write_hold(writes[0].addr);
+            writes[0].due = cycle + write_latency() + take_write_hold(writes[0].addr);
             responses.push_back(writes[0]);
             void'(writes.pop_front());
           end
         end
       end
-      m_wready <= go() && (writes.size() > 0);
+      begin
+        automatic bit held = w_held();
+        m_wready <= go() && (writes.size() > 0) && !held;
+      end
 
       // WRITE RESPONSE
       if (m_bvalid && m_bready) begin
-        void'(responses.pop_front());
+        responses.delete(b_pick);
         m_bvalid <= 1'b0;
-      end else if (!m_bvalid && responses.size() > 0 && responses[0].due <= cycle && go()) begin
-        m_bvalid <= 1'b1;
-        m_bid    <= responses[0].id;
-        m_bresp  <= responses[0].resp;
+      end else if (!m_bvalid) begin
+        automatic int pick = pick_response();
+        if (pick >= 0 && go()) begin
+          b_pick = pick;
+          m_bvalid <= 1'b1;
+          m_bid    <= responses[pick].id;
+          m_bresp  <= responses[pick].resp;
+        end
       end
     end
   end
