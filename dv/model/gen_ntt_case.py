@@ -15,6 +15,13 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
                                         (a case names the job and the array and element, or desc)
   wstall ADDR CYCLES                    the response of the next write burst at ADDR is CYCLES late
                                         (a case names the job and the array and element, or record)
+  arhold ADDR CYCLES                    the next AR at ADDR is not taken for CYCLES cycles
+  awhold ADDR CYCLES                    the next AW at ADDR is not taken for CYCLES cycles
+  whold ADDR CYCLES                     the data of the next write burst at ADDR is not taken for
+                                        CYCLES cycles
+  rtimeout SEQ WAIT ATONCE              the descriptor fetch (WAIT 0) or the record write (WAIT 1)
+                                        of job SEQ times out once; the host clears RTIMEOUT at once
+                                        (ATONCE 1) or after the transfer has ended
   timeout VALUE                         PASS_TIMEOUT written before every phase
   rings DRING CRING                     ring bases of the phases that follow
   scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before every phase
@@ -87,6 +94,7 @@ PASS_CODE = {"single": 0, "A": 1, "B": 2, "C": 3, "D": 4, "E": 5}
 RESP = {"EXOKAY": 1, "SLVERR": 2, "DECERR": 3}
 ACTIONS = {"abort": 0, "reset": 1, "corrupt": 2, "upset": 3, "timeout": 4, "disable": 5}
 EVENTS = {"desc": 0, "read": 1, "written": 2, "reset": 3}
+WAITS = {"desc": 0, "record": 1}
 RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]
 
 # Upset targets of the testbench, by name
@@ -255,6 +263,9 @@ class Case:
             self.emit("wrerr", f"{slot_addr:x}", f"{slot_addr + SLOT_BYTES:x}", RESP[job["record_error"]])
             self.emit("werr", seq, f"{slot_addr:x}", f"{slot_addr + SLOT_BYTES:x}")
         self.emit("job", seq, count, int(noaccess), *(f"{b:x}" for b in beats), name)
+        if "rtimeout" in job:
+            wait = job["rtimeout"]
+            self.emit("rtimeout", seq, WAITS[wait["wait"]], int(wait.get("clear") == "at_once"))
 
         if not noaccess:
             self.emit("region", seq, 0, f"{src:x}", f"{src + count * ELEM_BYTES - 1:x}")
@@ -454,8 +465,11 @@ class Case:
             else:
                 base = ARRAY_REGION + seq * JOB_STRIDE + {"src": 0, "dst": 1, "scratch": 2}[stall["array"]] * ARRAY_STRIDE
                 addr = base + stall["index"] * ELEM_BYTES
-            if stall.get("write") or stall["array"] == "record":
+            channel = stall.get("channel", "b" if stall.get("write") or stall["array"] == "record" else "r")
+            if channel == "b":
                 self.emit("wstall", f"{addr:x}", stall["cycles"])
+            elif channel in ("ar", "aw", "w"):
+                self.emit(f"{channel}hold", f"{addr:x}", stall["cycles"])
             else:
                 self.emit("stall", f"{addr:x}", stall.get("nth", 1), stall["cycles"])
 

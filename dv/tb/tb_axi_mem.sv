@@ -88,6 +88,7 @@ module tb_axi_mem
   longint unsigned ar_hold_until = 0;  // zero until the held AR is first valid
   int ar_hold_index = 0;
   logic ar_go;
+  logic ar_block = 1'b0;  // ar_hold_on as seen by ARREADY, changed after the clock edge
 
   // TRAFFIC STATE
   burst_t reads[$];
@@ -261,7 +262,7 @@ module tb_axi_mem
   endfunction
 
   // CHANNELS
-  assign arready_o = ar_go && !(ar_hold_on && araddr_i == ar_hold_at);
+  assign arready_o = ar_go && !(ar_block && araddr_i == ar_hold_at);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,7 +289,7 @@ module tb_axi_mem
 
       // READ ADDRESS
       if (!ar_hold_on) arm_ar_hold();
-      if (ar_hold_on && arvalid_i && araddr_i == ar_hold_at) begin
+      if (ar_hold_on && arvalid_i && !arready_o && araddr_i == ar_hold_at) begin
         if (ar_hold_until == 0) begin
           ar_hold_until = cycle + ar_hold_cycles[ar_hold_index];
           $display("NOTE memory holds the AR at %h for %0d cycles, memory cycle %0d", ar_hold_at,
@@ -309,6 +310,7 @@ module tb_axi_mem
         if (reads.size() > window_peak) window_peak = reads.size();
       end
       ar_go <= go();
+      ar_block <= ar_hold_on;
 
       // READ DATA
       if (rvalid_o && rready_i) begin

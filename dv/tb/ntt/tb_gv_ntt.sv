@@ -348,6 +348,25 @@ module tb_gv_ntt;
   int inflight_peak = 0;
   bit error_seen[int];
   int desc_reads = 0;
+  int array_reads = 0;
+  int desc_fetches[int];  // descriptor reads of each job
+
+  // TIME-OUTS OF THE DESCRIPTOR FETCH AND THE RECORD WRITE
+  localparam int WAIT_DESC = 0;
+  localparam int WAIT_RECORD = 1;
+  int rt_wait[int];  // job whose fetch or record write is expected to time out, by wait kind
+  bit rt_at_once[int];  // the host clears RTIMEOUT while the transfer still waits
+  bit rt_seen[int];
+  bit refetch_allowed = 1'b0;  // a dropped descriptor fetch may be followed by its repeat
+  bit desc_ar_waiting = 1'b0, record_aw_waiting = 1'b0, record_burst_open = 1'b0;
+  longint unsigned wait_progress = 0;  // last progress of a descriptor fetch or record write
+  longint unsigned irq_rise = 0;
+  logic irq_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (irq && !irq_before) irq_rise = cycle;
+    irq_before = irq;
+  end
   longint unsigned read_lo = 0, read_last = 0;  // array that the running attempt reads
 
   always @(posedge clk) begin
@@ -358,7 +377,33 @@ module tb_gv_ntt;
       inflight = 0;
       foreach (read_len[i]) read_len[i].delete();
     end else begin
+      // PROGRESS OF THE DESCRIPTOR FETCH AND THE RECORD WRITE
+      if (u_harness.m_arvalid && u_harness.m_arid == 0 && !desc_ar_waiting) begin
+        desc_ar_waiting = 1'b1;
+        wait_progress   = cycle;
+      end
+      if (u_harness.m_arvalid && u_harness.m_arready && u_harness.m_arid == 0) begin
+        desc_ar_waiting = 1'b0;
+        wait_progress   = cycle;
+      end
+      if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rid == 0) wait_progress = cycle;
+      if (u_harness.m_awvalid && u_harness.m_awid == 0 && !record_aw_waiting) begin
+        record_aw_waiting = 1'b1;
+        wait_progress = cycle;
+      end
+      if (u_harness.m_awvalid && u_harness.m_awready && u_harness.m_awid == 0) begin
+        record_aw_waiting = 1'b0;
+        record_burst_open = 1'b1;
+        wait_progress = cycle;
+      end
+      if (u_harness.m_wvalid && u_harness.m_wready && record_burst_open && writes_open == 0) begin
+        wait_progress = cycle;
+        if (u_harness.m_wlast) record_burst_open = 1'b0;
+      end
+      if (u_harness.m_bvalid && u_harness.m_bready && u_harness.m_bid == 0) wait_progress = cycle;
+
       // READ REQUESTS
+      if (u_harness.m_arvalid && u_harness.m_arready) array_reads++;
       if (u_harness.m_arvalid && u_harness.m_arready) begin
         automatic longint unsigned addr = u_harness.m_araddr;
         automatic longint unsigned last = addr + (u_harness.m_arlen + 1) * BEAT_BYTES - 1;
@@ -374,12 +419,19 @@ module tb_gv_ntt;
             mismatch($sformatf("descriptor read at %h outside the ring", addr));
           else if (!job_of_slot.exists(int'(slot)))
             mismatch($sformatf("descriptor read of slot %0d, which holds no posted job", slot));
-          else begin
+          else if (current_seq >= 0 && refetch_allowed && int'(slot) == current_slot) begin
+            refetch_allowed = 1'b0;
+            desc_fetches[current_seq]++;
+            $display("NOTE cycle %0d: job %0d descriptor fetched again after its time-out", cycle,
+                     current_seq);
+          end else begin
             if (current_seq >= 0)
               mismatch($sformatf("descriptor read of slot %0d while job %0d runs", slot,
                                  current_seq));
             current_seq = job_of_slot[int'(slot)];
             current_slot = int'(slot);
+            desc_fetches[current_seq] = desc_fetches.exists(current_seq) ?
+                desc_fetches[current_seq] + 1 : 1;
             attempt = -1;
             attempt_beats = 0;
             attempt_written = 1'b0;
@@ -701,6 +753,102 @@ module tb_gv_ntt;
   endtask
   bit phase_cut = 1'b0;  // ended by a reset
 
+  // The interrupt bit of a time-out in the descriptor fetch or the record write, zero when the
+  // register header has none, so that cases without such a time-out run on either map.
+  function automatic int unsigned rtimeout_irq();
+    int unsigned value = gv_ntt_tb_reg("IRQ_RTIMEOUT");
+    return value == 32'hFFFF_FFFF ? 0 : value;
+  endfunction
+
+  function automatic int unsigned pass_timeout_now();
+    if (!timeout_set) return header("PASS_TIMEOUT_RESET");
+    if (timeout_value != 0 && timeout_value < header("PASS_TIMEOUT_MIN"))
+      return header("PASS_TIMEOUT_MIN");
+    return timeout_value;
+  endfunction
+
+  // A fetch or record write that timed out halts the ring and still waits for its answer. The
+  // host clears RTIMEOUT at once or after the answer, and the ring goes on.
+  task automatic rtimeout_check(input int unsigned head);
+    int seq = job_of_slot.exists(head) ? job_of_slot[head] : -1;
+    int unsigned value, new_head, want_head;
+    int unsigned halting = header("STATUS_PFAULT") | header("STATUS_WERR");
+    int reads_before;
+    longint unsigned late = irq_rise - wait_progress;
+    longint unsigned limit = pass_timeout_now();
+    logic [AXI_DATA_BITS-1:0] beat;
+
+    $display("NOTE cycle %0d: RTIMEOUT with job %0d at the head, interrupt %0d cycles after the last progress of the wait",
+             cycle, seq, late);
+    if (seq < 0 || !rt_wait.exists(seq) || rt_seen.exists(seq)) begin
+      mismatch($sformatf("IRQ_STATUS.RTIMEOUT with job %0d at the head, expected none", seq));
+      reg_write("STATUS", header("STATUS_RTIMEOUT"));
+      return;
+    end
+    rt_seen[seq] = 1'b1;
+    if (irq_rise > wait_progress && (late + 1 < limit || late > limit + 6))
+      mismatch($sformatf("job %0d: RTIMEOUT interrupt %0d cycles after the last progress, PASS_TIMEOUT is %0d",
+                         seq, late, limit));
+    reg_read("STATUS", value);
+    if ((value & header("STATUS_RTIMEOUT")) == 0 || (value & header("STATUS_HALTED")) == 0 ||
+        (value & header("STATUS_BUSY")) == 0)
+      mismatch($sformatf("job %0d: STATUS %h after the time-out, expected RTIMEOUT, HALTED and BUSY",
+                         seq, value));
+    reg_read("RING_HEAD", new_head);
+    if (new_head != head)
+      mismatch($sformatf("job %0d: RING_HEAD %0d at the time-out, expected %0d", seq, new_head,
+                         head));
+    if (rt_wait[seq] == WAIT_DESC) refetch_allowed = 1'b1;
+
+    if (rt_at_once[seq]) begin
+      reg_write("STATUS", header("STATUS_RTIMEOUT"));
+      reg_read("STATUS", value);
+      $display("NOTE cycle %0d: job %0d RTIMEOUT cleared while the transfer waits, STATUS %h", cycle,
+               seq, value);
+      if ((value & header("STATUS_RTIMEOUT")) != 0 ||
+          ((value & header("STATUS_HALTED")) != 0) != ((value & halting) != 0))
+        mismatch($sformatf("job %0d: STATUS %h after RTIMEOUT was cleared", seq, value));
+      if ((value & header("STATUS_BUSY")) == 0)
+        mismatch($sformatf("job %0d: STATUS %h, the transfer should still wait", seq, value));
+      return;
+    end
+
+    // ANSWER, THEN THE HALT
+    do begin
+      repeat (64) @(posedge clk);
+      reg_read("STATUS", value);
+    end while ((value & header("STATUS_BUSY")) != 0);
+    $display("NOTE cycle %0d: job %0d transfer answered, STATUS %h", cycle, seq, value);
+    if ((value & header("STATUS_RTIMEOUT")) == 0 || (value & header("STATUS_HALTED")) == 0)
+      mismatch($sformatf("job %0d: STATUS %h once the transfer ended, expected RTIMEOUT and HALTED",
+                         seq, value));
+    reads_before = array_reads;
+    repeat (HALT_HOLD) @(posedge clk);
+    want_head = (rt_wait[seq] == WAIT_RECORD && !werr_lo.exists(seq)) ? (head + 1) & ((1 << ring_log2) - 1)
+        : head;
+    reg_read("RING_HEAD", new_head);
+    if (new_head != want_head)
+      mismatch($sformatf("job %0d: RING_HEAD %0d while halted by RTIMEOUT, expected %0d", seq,
+                         new_head, want_head));
+    if (array_reads != reads_before)
+      mismatch($sformatf("job %0d: %0d reads while halted by RTIMEOUT", seq,
+                         array_reads - reads_before));
+    if (rt_wait[seq] == WAIT_DESC) begin
+      for (int i = 0; i < REC_SLOT / BEAT_BYTES; i++) begin
+        beat = u_harness.u_mem.read_beat(cring_base + head * REC_SLOT + i * BEAT_BYTES);
+        if (beat != 0) mismatch($sformatf("job %0d: record written after a dropped fetch", seq));
+      end
+      current_seq = -1;
+      refetch_allowed = 1'b0;
+    end
+    reg_write("STATUS", header("STATUS_RTIMEOUT"));
+    reg_read("STATUS", value);
+    $display("NOTE cycle %0d: job %0d RTIMEOUT cleared, STATUS %h", cycle, seq, value);
+    if ((value & header("STATUS_RTIMEOUT")) != 0 ||
+        ((value & header("STATUS_HALTED")) != 0) != ((value & halting) != 0))
+      mismatch($sformatf("job %0d: STATUS %h after RTIMEOUT was cleared", seq, value));
+  endtask
+
   task automatic take_action(input int i);
     actions[i].done = 1'b1;
     case (actions[i].kind)
@@ -756,7 +904,7 @@ module tb_gv_ntt;
     reg_read("RING_LOG2", value);
     if (value != log2) mismatch($sformatf("RING_LOG2 reads %0d, written %0d", value, log2));
     reg_write("IRQ_ENABLE", header("IRQ_DONE") | header("IRQ_ERROR") | header("IRQ_PFAULT") |
-              header("IRQ_WERR"));
+              header("IRQ_WERR") | rtimeout_irq());
     if (scrub_set) begin
       reg_write("SCRUB_INTERVAL", scrub_interval);
       reg_write("SCRUB_CTRL", scrub_ctrl);
@@ -806,6 +954,11 @@ module tb_gv_ntt;
 
       // COMPLETIONS
       reg_read("IRQ_STATUS", irq_bits);
+      if ((irq_bits & rtimeout_irq()) != 0) begin
+        reg_write("IRQ_STATUS", rtimeout_irq());
+        rtimeout_check(head);
+        continue;
+      end
       if (irq_bits != 0) reg_write("IRQ_STATUS", irq_bits);
       reg_read("RING_HEAD", new_head);
       if (new_head >= size) mismatch($sformatf("RING_HEAD %0d outside a ring of %0d", new_head, size));
@@ -923,6 +1076,19 @@ module tb_gv_ntt;
         "stall": begin
           code = $fscanf(fd, "%h %d %d", a0, n0, n1);
           u_harness.u_mem.add_stall(a0, n0, n1);
+        end
+        "arhold": begin
+          code = $fscanf(fd, "%h %d", a0, n0);
+          u_harness.u_mem.add_ar_hold(a0, n0);
+        end
+        "awhold", "whold": begin
+          code = $fscanf(fd, "%h %d", a0, a1);
+          u_harness.add_address_hold(a0, a1, word == "whold");
+        end
+        "rtimeout": begin
+          code = $fscanf(fd, "%d %d %d", seq, n0, n1);
+          rt_wait[seq] = n0;
+          rt_at_once[seq] = n1 != 0;
         end
         "wstall": begin
           code = $fscanf(fd, "%h %d", a0, a1);
@@ -1084,6 +1250,13 @@ module tb_gv_ntt;
           int unsigned value;
           foreach (actions[i])
             if (!actions[i].done) mismatch($sformatf("host action %0d was never taken", i));
+          foreach (rt_wait[s]) begin
+            if (!rt_seen.exists(s))
+              mismatch($sformatf("job %0d (%s): no RTIMEOUT", s, job_name[s]));
+            if (rt_wait[s] == WAIT_DESC && (!desc_fetches.exists(s) || desc_fetches[s] != 2))
+              mismatch($sformatf("job %0d (%s): descriptor fetched %0d times, expected twice", s,
+                                 job_name[s], desc_fetches.exists(s) ? desc_fetches[s] : 0));
+          end
           foreach (job_checked[s])
             if (job_checked[s] && !job_done.exists(s))
               mismatch($sformatf("job %0d (%s) never completed", s, job_name[s]));

@@ -219,6 +219,7 @@ module tb_ntt_harness
   longint unsigned w_hold_until = 0;  // zero until the held burst heads the data queue
   int b_pick = 0;
   logic aw_go;
+  logic aw_block = 1'b0;  // aw_hold_on as seen by AWREADY, changed after the clock edge
   int protocol_errors = 0;
   longint unsigned cycle = 0;
 
@@ -351,7 +352,7 @@ module tb_ntt_harness
     return ($urandom % 100) >= u_mem.stall_percent;
   endfunction
 
-  assign m_awready = aw_go && !(aw_hold_on && m_awaddr == aw_hold_at);
+  assign m_awready = aw_go && !(aw_block && m_awaddr == aw_hold_at);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -378,7 +379,7 @@ module tb_ntt_harness
 
       // WRITE ADDRESS
       if (!aw_hold_on) arm_aw_hold();
-      if (aw_hold_on && m_awvalid && m_awaddr == aw_hold_at) begin
+      if (aw_hold_on && m_awvalid && !m_awready && m_awaddr == aw_hold_at) begin
         automatic int index = find_address_hold(aw_hold_at, 1'b0);
         if (aw_hold_until == 0) begin
           aw_hold_until = cycle + aw_hold_cycles[index];
@@ -412,6 +413,7 @@ module tb_ntt_harness
         writes.push_back(burst);
       end
       aw_go <= go();
+      aw_block <= aw_hold_on;
 
       // WRITE DATA
       if (m_wvalid && !m_awvalid && writes.size() == 0)
