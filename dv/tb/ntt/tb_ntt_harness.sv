@@ -218,6 +218,7 @@ module tb_ntt_harness
   longint unsigned aw_hold_until = 0;  // zero until the held AW is first valid
   longint unsigned w_hold_until = 0;  // zero until the held burst heads the data queue
   int b_pick = 0;
+  int unsigned responses_passed = 0;  // write responses given ahead of an older burst
   logic aw_go;
   logic aw_block = 1'b0;  // aw_hold_on as seen by AWREADY, changed after the clock edge
   int protocol_errors = 0;
@@ -444,6 +445,7 @@ module tb_ntt_harness
 
       // WRITE RESPONSE
       if (m_bvalid && m_bready) begin
+        if (b_pick != 0) responses_passed++;
         responses.delete(b_pick);
         m_bvalid <= 1'b0;
       end else if (!m_bvalid) begin
@@ -457,5 +459,8 @@ module tb_ntt_harness
       end
     end
   end
+
+  final $display("NOTE memory gave %0d write responses ahead of an older burst of another ID",
+                 responses_passed);
 
 endmodule
