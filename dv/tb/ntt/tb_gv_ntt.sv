@@ -361,6 +361,8 @@ module tb_gv_ntt;
   bit desc_ar_waiting = 1'b0, record_aw_waiting = 1'b0, record_burst_open = 1'b0;
   longint unsigned wait_progress = 0;  // last progress of a descriptor fetch or record write
   longint unsigned irq_rise = 0;
+  longint unsigned timeout_written = 0;  // cycle of a PASS_TIMEOUT write by an action in this phase
+  int unsigned timeout_action_value = 0;
   logic irq_before = 1'b0;
 
   always @(posedge clk) begin
@@ -761,10 +763,10 @@ module tb_gv_ntt;
   endfunction
 
   function automatic int unsigned pass_timeout_now();
-    if (!timeout_set) return header("PASS_TIMEOUT_RESET");
-    if (timeout_value != 0 && timeout_value < header("PASS_TIMEOUT_MIN"))
-      return header("PASS_TIMEOUT_MIN");
-    return timeout_value;
+    int unsigned value = timeout_written != 0 ? timeout_action_value : timeout_value;
+    if (!timeout_set && timeout_written == 0) return header("PASS_TIMEOUT_RESET");
+    if (value != 0 && value < header("PASS_TIMEOUT_MIN")) return header("PASS_TIMEOUT_MIN");
+    return value;
   endfunction
 
   // A fetch or record write that timed out halts the ring and still waits for its answer. The
@@ -786,7 +788,12 @@ module tb_gv_ntt;
       return;
     end
     rt_seen[seq] = 1'b1;
-    if (irq_rise > wait_progress && (late + 1 < limit || late > limit + 6))
+    // A PASS_TIMEOUT written below the running count fires at once, within the register write.
+    if (timeout_written > wait_progress && timeout_written - wait_progress >= limit) begin
+      if (irq_rise < timeout_written || irq_rise > timeout_written + 16)
+        mismatch($sformatf("job %0d: RTIMEOUT interrupt %0d cycles after PASS_TIMEOUT %0d was written below the running count",
+                           seq, irq_rise - timeout_written, limit));
+    end else if (irq_rise > wait_progress && (late + 1 < limit || late > limit + 6))
       mismatch($sformatf("job %0d: RTIMEOUT interrupt %0d cycles after the last progress, PASS_TIMEOUT is %0d",
                          seq, late, limit));
     reg_read("STATUS", value);
@@ -859,6 +866,8 @@ module tb_gv_ntt;
       end
       ACT_TIMEOUT: begin
         $display("NOTE PASS_TIMEOUT %0d at cycle %0d", actions[i].value, cycle);
+        timeout_written = cycle;
+        timeout_action_value = actions[i].value[31:0];
         reg_write("PASS_TIMEOUT", actions[i].value[31:0]);
       end
       ACT_DISABLE: begin
@@ -894,6 +903,7 @@ module tb_gv_ntt;
     int size = 1 << log2;
 
     ring_log2 = log2;
+    timeout_written = 0;
     job_of_slot.delete();
     phase_cut = 1'b0;
     reg_write("DRING_BASE_LO", dring_base[31:0]);
