@@ -831,8 +831,9 @@ module tb_gv_ntt;
                          seq, value));
     reads_before = array_reads;
     repeat (HALT_HOLD) @(posedge clk);
-    want_head = (rt_wait[seq] == WAIT_RECORD && !werr_lo.exists(seq)) ? (head + 1) & ((1 << ring_log2) - 1)
-        : head;
+    want_head = head;
+    if (rt_wait[seq] == WAIT_RECORD && !werr_lo.exists(seq))
+      want_head = (head + 1) & ((1 << ring_log2) - 1);
     reg_read("RING_HEAD", new_head);
     if (new_head != want_head)
       mismatch($sformatf("job %0d: RING_HEAD %0d while halted by RTIMEOUT, expected %0d", seq,

@@ -246,8 +246,8 @@ module tb_ntt_harness
 
   // The next AW at ADDR (W_CHANNEL 0), or the data of the next burst at ADDR (W_CHANNEL 1), is
   // not taken for CYCLES cycles.
-  function automatic void add_address_hold(input longint unsigned addr, input longint unsigned cycles,
-                                           input bit w_channel);
+  function automatic void add_address_hold(input longint unsigned addr,
+                                           input longint unsigned cycles, input bit w_channel);
     if (aw_hold_count >= MAX_WRITE_ERRORS) $fatal(1, "memory: more than %0d write channel holds",
                                                   MAX_WRITE_ERRORS);
     aw_hold_addr[aw_hold_count]   = addr;
