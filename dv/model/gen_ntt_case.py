@@ -47,7 +47,8 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
   act KIND SEQ EVENT PASS DELAY ADDR VALUE TARGET NTH
                                         KIND 0 abort, 1 reset, 2 write VALUE at ADDR as another
                                         master, 3 upset of TARGET with the bit mask VALUE at its
-                                        NTH write or product (the word NTH of a table), 4 write
+                                        NTH write or product (the word NTH of a table), in the
+                                        unit ADDR (stage from the top, copy, bank or region), 4 write
                                         PASS_TIMEOUT with VALUE, 5 clear CTRL.ENABLE and set it
                                         again NTH cycles after the engine is idle; EVENT 0
                                         the job's descriptor read, 1 the first read of its attempt
@@ -93,9 +94,9 @@ RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]
 UPSET_TARGETS = {
     "landing": 0, "tile": 1, "delay": 2, "reorder": 3, "twiddle": 4, "factor": 5, "weight": 6,
     "wbuf": 7, "scale_delay": 8, "check_lane": 9, "factor_w": 10, "twiddle_build": 11,
-    "factor_w_build": 12, "core_mul": 16,
+    "factor_w_build": 12, "delay_diff": 13, "factor_build": 14, "weight_build": 15, "core_mul": 16,
     "scale_data_mul": 17, "scale_factor_mul": 18, "check_mul": 19, "check_lane_mul": 20,
-    "scale_out_mul": 21,
+    "scale_out_mul": 21, "setup_mul": 22, "build_stuck": 23,
 }
 
 
@@ -382,6 +383,7 @@ class Case:
             value = action["value"]
         if action["kind"] == "upset":
             target = UPSET_TARGETS[action["target"]]
+            addr = action.get("unit", 0)
             value = sum(1 << b for b in action.get("bits", [0]))
         self.emit("act", kind, seq, EVENTS[action.get("event", "desc")], action.get("pass", 0),
                   action.get("delay", 0), f"{addr:x}", f"{value:x}", target, action.get("nth", 1))
