@@ -13,7 +13,7 @@ NTT_F := rtl/gv_ntt.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage pnr curves-check ntt-fields-check lint-verilator lint-slang clean
+.PHONY: all lint test test-ntt sweep sweep-ntt rate-ntt upsets upsets-ntt elab elab-ntt lint-ntt formal mutants coverage pnr curves-check ntt-fields-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -53,10 +53,14 @@ test:
 	$(PYTHON) -m pytest -q dv/model
 	$(PYTHON) dv/run_tests.py --suite ci --jobs $(JOBS) --out $(BUILD)/tests
 	$(PYTHON) dv/upsets.py --trials 20 --jobs $(JOBS) --out $(BUILD)/upsets20
+	$(PYTHON) dv/upsets.py --plan ntt --trials 20 --jobs $(JOBS) --out $(BUILD)/upsets_ntt20
 	$(PYTHON) dv/run_tests.py --suite ntt --jobs $(JOBS) --out $(BUILD)/tests_ntt
 
 upsets:
 	$(PYTHON) dv/upsets.py --trials 1000 --jobs $(JOBS) --out $(BUILD)/upsets
+
+upsets-ntt:
+	$(PYTHON) dv/upsets.py --plan ntt --trials 1000 --jobs $(JOBS) --out $(BUILD)/upsets_ntt
 
 sweep:
 	$(PYTHON) dv/run_tests.py --suite sweep --jobs $(JOBS) --out $(BUILD)/sweep
