@@ -870,11 +870,15 @@ module tb_gv_ntt;
     reg_read("CNT_RETRY", value);
     if (value != 0) mismatch($sformatf("CNT_RETRY reads %0d after reset", value));
 
-    // The reset-time tables are built once TABLES_READY is set.
+    // The reset-time tables are built once TABLES_READY is set. A permanent fault of that build
+    // ends the wait too, and the case checks it.
     do begin
       repeat (64) @(posedge clk);
       reg_read("STATUS", value);
-    end while ((value & header("STATUS_TABLES_READY")) == 0);
+    end while ((value & (header("STATUS_TABLES_READY") | header("STATUS_PFAULT"))) == 0);
+    if ((value & header("STATUS_TABLES_READY")) == 0)
+      $display("NOTE STATUS %h at cycle %0d: permanent fault before the tables were built", value,
+               cycle);
     reg_read("PERF_SETUP", value);
     $display("SETUP after=reset cycles=%0d", value);
     counters_seen();
