@@ -253,17 +253,21 @@ def main():
                 break
         if result != "corrected":
             (out / f"trial{trial}.log").write_text("\n".join(lines) + "\n")
-        return trial, what, result, time.time() - start, float(lines[-1].split()[1])
+        return trial, f"{what} (upset {upset})", result, time.time() - start, float(lines[-1].split()[1])
 
     counts = {}
     total_cpu = 0.0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    record = (out / "trials.txt").open("a")
+    with record, concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for trial, what, result, seconds, cpu in pool.map(trial_run, trials):
             key = result.split(" (")[0]
             counts[key] = counts.get(key, 0) + 1
             total_cpu += cpu
             mark = "ESCAPE " if result == "escape" else ""
-            print(f"{mark}trial {trial} {what}: {result} ({seconds:.0f} s, {cpu:.0f} s CPU)", flush=True)
+            line = f"{mark}trial {trial} {what}: {result} ({seconds:.0f} s, {cpu:.0f} s CPU)"
+            print(line, flush=True)
+            record.write(f"seed {args.seed} {line}\n")
+            record.flush()
 
     # SUMMARY
     total = len(trials)
