@@ -13,7 +13,7 @@ NTT_F := rtl/gv_ntt.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage pnr curves-check ntt-fields-check lint-verilator lint-slang clean
+.PHONY: all lint test test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage coverage-msm coverage-ntt pnr curves-check ntt-fields-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -80,8 +80,16 @@ elab-ntt:
 	$(call ELAB_CHECK,gv_ntt_f64,$(NTT_F),syn/gv_ntt_f64.sv)
 
 # COVERAGE
-coverage:
-	$(PYTHON) dv/coverage.py --out $(BUILD)/coverage --jobs $(JOBS)
+# gv_ntt's coverage cases carry the suite ntt-cov, and the whole ntt suite stands in until one does
+NTT_COV_SUITE := $(if $(shell grep -l '"ntt-cov"' dv/tests/cases/*.json),ntt-cov,ntt)
+
+coverage: coverage-msm coverage-ntt
+
+coverage-msm:
+	$(PYTHON) dv/coverage.py --block msm --suite ci --out $(BUILD)/coverage --jobs $(JOBS)
+
+coverage-ntt:
+	$(PYTHON) dv/coverage.py --block ntt --suite $(NTT_COV_SUITE) --out $(BUILD)/coverage_ntt --jobs $(JOBS)
 
 # MUTATION CHECK
 mutants:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the ci cases under Verilator with coverage and reports line, branch and cover points of rtl/."""
+"""Runs test cases under Verilator with coverage and reports line, branch and cover points of one block."""
 
 import argparse
 import collections
@@ -17,9 +17,17 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
-WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 KINDS = {"v_line": "line", "v_branch": "branch", "v_user": "user"}
-UNITS = ("host", "ingest", "recode", "sched", "fmul", "finv", "padd", "reduce", "lib")
+UNITS = {
+    "msm": ("host", "ingest", "recode", "sched", "fmul", "finv", "padd", "reduce", "lib"),
+    "ntt": ("host", "fetch", "xpose", "scale", "core", "check", "store", "setup", "lib"),
+}
+WAIVER_FILES = {"msm": "coverage_waivers.txt", "ntt": "coverage_waivers_ntt.txt"}
+SUITES = {"msm": "ci", "ntt": "ntt"}
+# The host unit of gv_ntt also holds its job, descriptor, register and ring files
+NTT_HOST = ("host", "job", "desc", "regs")
+WAIVERS = ROOT / "dv" / WAIVER_FILES["msm"]
+BLOCK = "msm"
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 BUILD_ENV = dict(os.environ)
@@ -234,7 +242,7 @@ def parse_point(text):
 
 
 def load_points(merged):
-    """Coverage points of rtl/, merged over instances and builds, and the unparsed lines."""
+    """Coverage points of the block's rtl/ files, merged over instances and builds, and the unparsed lines."""
     points = collections.defaultdict(int)
     problems = []
     for number, line in enumerate(merged.read_text(errors="replace").splitlines(), 1):
@@ -253,14 +261,36 @@ def load_points(merged):
         if "/rtl/" not in "/" + source:
             continue
         source = source[source.index("rtl/"):] if not source.startswith("rtl/") else source
+        if not in_block(source, BLOCK):
+            continue
         key = (KINDS[page], source, int(fields.get("l", 0)), fields.get("n", ""), fields.get("o", ""))
         points[key] += int(match.group(2))
     return points, problems
 
 
+def ntt_sources():
+    """The rtl/ files of the gv_ntt build, read from its file list."""
+    sources = set()
+    for line in (ROOT / "rtl" / "gv_ntt.f").read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith(("+", "-", "#", "//")):
+            sources.add("rtl/" + line)
+    return sources
+
+
+def in_block(source, block):
+    if block == "msm":
+        return not source.startswith("rtl/ntt/")
+    return source.startswith("rtl/ntt/") or (source.startswith("rtl/lib/") and source in ntt_sources())
+
+
 def unit_of(source):
     parts = source.split("/")
-    return parts[1] if len(parts) > 2 and parts[1] in UNITS else "top"
+    if BLOCK == "ntt" and parts[1] == "ntt":
+        word = parts[-1].removeprefix("gv_ntt_").split("_")[0].split(".")[0]
+        word = "host" if word in NTT_HOST else word
+        return word if word in UNITS["ntt"] else "top"
+    return parts[1] if len(parts) > 2 and parts[1] in UNITS[BLOCK] else "top"
 
 
 def cover_name(key):
@@ -289,7 +319,7 @@ def report(points, waivers, threshold, missed_out):
         return f"{100.0 * hit / total:6.1f}% {hit:5d}/{total:<5d}" if total else f"{'-':>7} {'':11}"
 
     print(f"{'unit':8} {'line':>20} {'branch':>20} {'cover points':>20}")
-    for group in [u for u in UNITS + ("top",) if any(table[(u, k)][1] for k in KINDS.values())] + ["total"]:
+    for group in [u for u in UNITS[BLOCK] + ("top",) if any(table[(u, k)][1] for k in KINDS.values())] + ["total"]:
         print(f"{group:8} {cell(group, 'line'):>20} {cell(group, 'branch'):>20} {cell(group, 'user'):>20}")
 
     failures = []
@@ -309,7 +339,7 @@ def report(points, waivers, threshold, missed_out):
     for kind, label in (("line", "lines"), ("branch", "branches"), ("user", "cover points")):
         hit, total = table[("total", kind)]
         figures.append(f"{label} {100.0 * hit / max(total, 1):.1f}% ({hit} of {total})")
-    print("measured on rtl/: " + ", ".join(figures))
+    print(f"measured on the {BLOCK} files of rtl/: " + ", ".join(figures))
 
     for kind in ("line", "branch"):
         hit, total = table[("total", kind)]
@@ -326,10 +356,14 @@ def report(points, waivers, threshold, missed_out):
 
 
 def main():
+    global BLOCK, WAIVERS
     parser = argparse.ArgumentParser()
-    parser.add_argument("--suite", action="append", default=[])
+    parser.add_argument("--block", choices=sorted(UNITS), default="msm",
+                        help="msm: rtl/ outside rtl/ntt, ntt: rtl/ntt and the rtl/lib files of the gv_ntt build")
+    parser.add_argument("--suite", action="append", default=[],
+                        help="the suites to run, ci for msm and ntt for ntt when none is given")
     parser.add_argument("--case", action="append", default=[])
-    parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--out", default="", help="build/coverage for msm, build/coverage_ntt for ntt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per case")
     parser.add_argument("--build-jobs", type=int, default=0,
@@ -338,10 +372,12 @@ def main():
     parser.add_argument("--report-only", action="store_true", help="merge and report the data of an earlier run")
     args = parser.parse_args()
 
+    BLOCK = args.block
+    WAIVERS = ROOT / "dv" / WAIVER_FILES[BLOCK]
     start = time.time()
     cores = os.cpu_count() or 2
     BUILD_ENV["SIM_BUILD_JOBS"] = str(args.build_jobs or max(1, cores // max(args.jobs, 1)))
-    out = pathlib.Path(args.out).resolve()
+    out = pathlib.Path(args.out or ROOT / "build" / ("coverage" if BLOCK == "msm" else "coverage_ntt")).resolve()
     out.mkdir(parents=True, exist_ok=True)
     waivers, failures = load_waivers()
     known = run_tests.load_known()
@@ -357,7 +393,7 @@ def main():
             shown = "PASS (listed as a known issue)"
         print(f"{shown:6} {name} ({seconds:.0f} s) {detail}".rstrip(), flush=True)
 
-    cases = run_tests.load_cases(args.suite or ["ci"], set(args.case))
+    cases = run_tests.load_cases(args.suite or [SUITES[BLOCK]], set(args.case))
     if not cases:
         print("no test case selected")
         return 1
