@@ -695,4 +695,52 @@ module gv_ntt_job
   `GV_ASSERT(record_on_record_channel, (state_q == J_RECORD_WAIT) |-> record_channel_i)
   `GV_ASSERT_KNOWN(state_known, state_q)
 
+`ifdef GV_ASSERT_ON
+  // COVER POINTS
+  logic record_fire, job_ok, batch_full;
+
+  assign record_fire = record_valid_o && record_ready_i;
+  assign job_ok = record_fire && (status_q == NST_OK);
+  assign batch_full = (count == gv_ntt_pkg::COUNT_BITS'(1 << (2 * SUB_LOG_MAX)));
+
+  `GV_COVER(job_one_pass_done, job_ok && !six_step)
+  `GV_COVER(job_five_pass_done, job_ok && six_step)
+  `GV_COVER(job_forward_done, job_ok && !inverse)
+  `GV_COVER(job_inverse_done, job_ok && inverse)
+  `GV_COVER(job_plain_done, job_ok && !coset)
+  `GV_COVER(job_coset_done, job_ok && coset)
+  `GV_COVER(job_batch_limit_done, job_ok && batch_full)
+  `GV_COVER(job_retry_passed, job_ok && (retries_q != '0))
+  `GV_COVER(job_retry_failed, record_fire && (status_q == NST_PERM_FAULT) && (retries_q != '0))
+  `GV_COVER(job_pass_one, pass_start_o && (pass_q == PASS_ONE))
+  `GV_COVER(job_pass_a, pass_start_o && (pass_q == PASS_A))
+  `GV_COVER(job_pass_b, pass_start_o && (pass_q == PASS_B))
+  `GV_COVER(job_pass_c, pass_start_o && (pass_q == PASS_C))
+  `GV_COVER(job_pass_d, pass_start_o && (pass_q == PASS_D))
+  `GV_COVER(job_pass_e, pass_start_o && (pass_q == PASS_E))
+  `GV_COVER(job_status_ok, record_fire && (status_q == NST_OK))
+  `GV_COVER(job_status_bad_input, record_fire && (status_q == NST_BAD_INPUT))
+  `GV_COVER(job_status_bad_desc, record_fire && (status_q == NST_BAD_DESC))
+  `GV_COVER(job_status_desc_error, record_fire && (status_q == NST_DESC_ERROR))
+  `GV_COVER(job_status_aborted, record_fire && (status_q == NST_ABORTED))
+  `GV_COVER(job_status_perm_fault, record_fire && (status_q == NST_PERM_FAULT))
+  `GV_COVER(job_status_buffer_error, record_fire && (status_q == NST_BUFFER_ERROR))
+  `GV_COVER(job_status_write_error, record_fire && (status_q == NST_WRITE_ERROR))
+  `GV_COVER(job_reason_none, record_fire && (reason_q == NRSN_NONE))
+  `GV_COVER(job_reason_bus_error, record_fire && (reason_q == NRSN_BUS_ERROR))
+  `GV_COVER(job_reason_range, record_fire && (reason_q == NRSN_RANGE))
+  `GV_COVER(job_reason_checksum, record_fire && (reason_q == NRSN_CHECKSUM))
+  `GV_COVER(job_reason_scale, record_fire && (reason_q == NRSN_SCALE))
+  `GV_COVER(job_reason_ecc, record_fire && (reason_q == NRSN_ECC))
+  `GV_COVER(job_reason_element_sum, record_fire && (reason_q == NRSN_ELEMENT_SUM))
+  `GV_COVER(job_reason_timeout, record_fire && (reason_q == NRSN_TIMEOUT))
+  `GV_COVER(job_reason_desc_size, record_fire && (reason_q == NRSN_DESC_SIZE))
+  `GV_COVER(job_reason_desc_align, record_fire && (reason_q == NRSN_DESC_ALIGN))
+  `GV_COVER(job_reason_desc_space, record_fire && (reason_q == NRSN_DESC_SPACE))
+  `GV_COVER(job_reason_desc_overlap, record_fire && (reason_q == NRSN_DESC_OVERLAP))
+  `GV_COVER(job_reason_desc_shift, record_fire && (reason_q == NRSN_DESC_SHIFT))
+  `GV_COVER(job_reason_desc_rsvd, record_fire && (reason_q == NRSN_DESC_RSVD))
+  `GV_COVER(job_reason_table, record_fire && (reason_q == NRSN_TABLE))
+`endif
+
 endmodule

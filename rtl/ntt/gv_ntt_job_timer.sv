@@ -48,5 +48,6 @@ module gv_ntt_job_timer #(
   `GV_ASSERT(fire_off_at_zero, $past(pass_timeout_i == '0) |-> !fire_o)
   `GV_ASSERT(stall_restarts, $past(moved_i || progress_i) |-> (stall_q == '0))
   `GV_ASSERT_KNOWN(fire_known, fire_o)
+  `GV_COVER(timer_pass_timeout, fire_o)
 
 endmodule
