@@ -402,6 +402,9 @@ module gv_ntt_fetch_land
   `GV_ASSERT_KNOWN(land_beat_valid_known, beat_valid_i)
   `GV_ASSERT(land_beat_data_known, (beat_valid_i && !bus_error) |-> !$isunknown(beat_i.data))
   `GV_ASSERT_KNOWN(land_take_known, take)
+  `GV_COVER(land_buffer_full, busy_q[SLOTS-1:0] == '1)
+  `GV_COVER(land_word_corrected, ram_corrected)
+  `GV_COVER(land_word_lost, ram_lost)
 
 `ifdef GV_ASSERT_ON
   // SLOT ORDER

@@ -262,5 +262,6 @@ module gv_ntt_fetch_req
   `GV_ASSERT(req_start_aligned, start_i |-> (cfg_i.src[BOUNDARY_BITS-1:0] == '0))
   `GV_ASSERT(req_start_sides, (start_i && cfg_i.transpose) |-> sides_in_range)
   `GV_ASSERT_KNOWN(req_beat_valid_known, rd_beat_valid_i)
+  `GV_COVER(req_sixteen_in_flight, int'(outstanding_o) >= 16)
 
 endmodule
