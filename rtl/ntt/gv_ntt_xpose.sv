@@ -395,5 +395,7 @@ module gv_ntt_xpose
   `GV_ASSERT(xpose_done_held, (done_q && !clear) |=> done_q)
   `GV_COVER(xpose_tile_change, in_valid_q && tile_end && slot_element)
   `GV_COVER(xpose_sum_error, sum_error_q)
+  `GV_COVER(xpose_word_corrected, ram_corrected)
+  `GV_COVER(xpose_word_lost, ram_lost)
 
 endmodule
