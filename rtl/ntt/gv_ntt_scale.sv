@@ -374,6 +374,10 @@ module gv_ntt_scale
   `GV_ASSERT(scale_read_addr, rd_own |-> (int'(tbl_rref_i.addr) < FACTOR_DEPTH))
   `GV_ASSERT(scale_scrub_beside_pass, (pass_re & scrub_re) == '0)
   `GV_ASSERT(scale_write_beside_pass, wr_q |-> !rd_valid[0])
+  `GV_COVER(scale_delay_corrected, delay_corrected)
+  `GV_COVER(scale_delay_lost, delay_lost)
+  `GV_COVER(scale_factor_corrected, |bank_corrected)
+  `GV_COVER(scale_factor_lost, |bank_lost)
 
 `ifdef GV_ASSERT_ON
   // SLOT AND RESPONSE ORDER
