@@ -173,6 +173,8 @@ module gv_ntt_core_reorder
   `GV_ASSERT_KNOWN(reorder_valid_known, {valid_q, out_valid_q})
   `GV_ASSERT(reorder_size, take |-> ((log_m_i >= 1) && (int'(log_m_i) <= SUB_LOG_MAX)))
   `GV_ASSERT(reorder_read_rvalid, valid_q[OUT_CYCLE-1] && primed_q[OUT_CYCLE-1] |-> buffer_rvalid)
+  `GV_COVER(reorder_word_corrected, buffer_corrected)
+  `GV_COVER(reorder_word_lost, buffer_lost)
 
 `ifdef GV_ASSERT_ON
   // SHADOW OF THE BUFFER

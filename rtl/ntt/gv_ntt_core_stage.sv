@@ -579,5 +579,9 @@ module gv_ntt_core_stage
              valid_q[OPERAND_CYCLE+gv_pkg::MODADD_LATENCY] |-> (add_valid && sub_valid))
   `GV_ASSERT(stage_sum_reduced, valid_q[OUT_CYCLE] |-> (stage_out < P_MOD))
   `GV_ASSERT(stage_data_reduced, take |-> (in_data_i < P_MOD))
+  `GV_COVER(stage_delay_corrected, buffer_corrected)
+  `GV_COVER(stage_delay_lost, buffer_lost)
+  `GV_COVER(stage_twiddle_corrected, twiddle_corrected || table_rcorrected_o)
+  `GV_COVER(stage_twiddle_lost, twiddle_lost || table_rlost_o)
 
 endmodule
