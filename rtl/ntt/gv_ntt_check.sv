@@ -588,6 +588,8 @@ module gv_ntt_check
              combine_issue |-> (!in_busy && (out_elem_q == out_combine_q)))
   `GV_ASSERT(check_done_held, (done_o && !start_i && !flush_i) |=> done_o)
   `GV_ASSERT(check_verdict_at_done, err_o.checksum |-> done_o)
+  `GV_COVER(check_lane_corrected, lane_corrected)
+  `GV_COVER(check_lane_lost, lane_lost)
 
 `ifdef GV_ASSERT_ON
   // LANE HAZARD

@@ -219,6 +219,8 @@ module gv_ntt_check_weight
   `GV_ASSERT(check_read_region, rd_own |-> (int'(tbl_rref_i.bank) < REGIONS))
   `GV_ASSERT(check_read_addr,
              rd_own |-> (int'(tbl_rref_i.addr) < (M_MAX >> int'(tbl_rref_i.bank[0]))))
+  `GV_COVER(weight_word_corrected, |weight_corrected)
+  `GV_COVER(weight_word_lost, |weight_lost)
 
 `ifdef GV_ASSERT_ON
   // SCRUB ORDER
