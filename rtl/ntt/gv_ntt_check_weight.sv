@@ -213,6 +213,8 @@ module gv_ntt_check_weight
   `GV_ASSERT(check_write_beside_pass, wr_q |-> !take_i)
   `GV_ASSERT(check_write_addr, wr_q |-> (int'(wr_addr_q) < (M_MAX >> int'(wr_region_q))))
   `GV_ASSERT(check_read_addr, rd_q |-> (int'(rd_addr_q) < (M_MAX >> int'(rd_region_q))))
+  `GV_COVER(weight_word_corrected, |weight_corrected)
+  `GV_COVER(weight_word_lost, |weight_lost)
 
 `ifdef GV_ASSERT_ON
   // SCRUB ORDER
