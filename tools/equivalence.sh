@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Proves one netlist of the 96-bit build equal to the reference that synthesis wrote from the RTL.
+# Proves one netlist of a layout build equal to the reference that synthesis wrote from the RTL.
 set -euo pipefail
 
-[ $# -eq 5 ] || { echo "usage: $0 SYNTH_DIR NETLIST OUT_DIR THREADS BUDGET_S" >&2; exit 2; }
+[ $# -eq 5 ] || [ $# -eq 6 ] || { echo "usage: $0 SYNTH_DIR NETLIST OUT_DIR THREADS BUDGET_S [TOP]" >&2; exit 2; }
 synth="$1"
 netlist="$2"
 out="$3"
 threads="$4"
 budget="$5"
+top="${6:-gv_msm_f96}"
 lib="${PLATFORM_DIR:?set PLATFORM_DIR to the ASAP7 platform of the stock flow}/lib/NLDM"
 
 for file in "$synth/ref.v" "$synth/ref.v.boxes" "$synth/stages/hints.lec" "$netlist"; do
@@ -15,11 +16,12 @@ for file in "$synth/ref.v" "$synth/ref.v.boxes" "$synth/stages/hints.lec" "$netl
 done
 mkdir -p "$out"
 
+# The cell libraries, and those of the macros that the netlist holds
 libs=""
+macros=$(grep -oE '^ *fake(ram7|regfile)_[0-9x]+ ' "$netlist" | tr -d ' ' | sort -u)
 for name in asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz fakeregfile_128x64.lib fakeregfile_32x46.lib \
-  fakeram7_256x256.lib; do
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $(for macro in $macros; do echo "$macro.lib"; done); do
   libs="$libs${libs:+, }'$lib/$name'"
 done
 # The reference reads unknowns where the RTL indexes past an array or leaves
@@ -32,8 +34,8 @@ cat >"$out/job.yaml" <<EOF
 input_paths:
   - ['$synth/ref.v', '$synth/ref.v.boxes']
   - ['$netlist', '$synth/ref.v.boxes']
-verilog_design1_top: 'gv_msm_f96'
-verilog_design2_top: 'gv_msm_f96'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
 golden_x: dont_care

@@ -41,7 +41,7 @@ define SYNTH_RUN
 endef
 
 .PHONY: synth synth-f96 synth-units $(addprefix synth-,$(SYNTH_UNITS))
-.PHONY: synth-ntt synth-ntt-units $(addprefix synth-,$(NTT_SYNTH_UNITS))
+.PHONY: synth-ntt synth-ntt-f64 synth-ntt-units $(addprefix synth-,$(NTT_SYNTH_UNITS))
 
 synth:
 	$(call SYNTH_RUN,gv_msm,gv_msm,,$(SYNTH_KEEP),$(SYNTH_INSTANCES))
@@ -60,6 +60,17 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 synth-ntt: RTL_F = $(NTT_F)
 synth-ntt:
 	$(call SYNTH_RUN,gv_ntt,gv_ntt,,$(addprefix -keep ,$(NTT_SYNTH_UNITS)),$(NTT_SYNTH_INSTANCES))
+
+# The layout build of the NTT engine, with the stages and reference for the
+# equivalence check.
+synth-ntt-f64: RTL_F = $(NTT_F)
+synth-ntt-f64:
+	$(call SYNTH_RUN,gv_ntt_f64,gv_ntt_f64,syn/gv_ntt_f64.sv,$(addprefix -keep ,$(NTT_SYNTH_UNITS)) -equivalence 1,$(addprefix u_ntt.,$(NTT_SYNTH_INSTANCES)))
+
+# One unit of the layout build alone, at the build's sizes
+synth-ntt-f64-%: RTL_F = $(NTT_F)
+synth-ntt-f64-%:
+	$(call SYNTH_RUN,ntt_f64_unit/$*,$*,,-param FIELD_BITS=64 -param SUB_LOG_MAX=6 -equivalence 1,)
 
 synth-ntt-units: $(addprefix synth-,$(NTT_SYNTH_UNITS))
 
