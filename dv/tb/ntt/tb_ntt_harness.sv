@@ -49,10 +49,15 @@ module tb_ntt_harness
   logic [AXI_DATA_BITS-1:0] m_wdata, m_rdata;
   logic [AXI_STRB_BITS-1:0] m_wstrb;
 
+`ifdef GV_NETLIST
+  // The netlist of the layout build has its parameters bound.
+  gv_ntt_f64 dut (
+`else
   gv_ntt #(
       .FIELD_BITS (FIELD_BITS),
       .SUB_LOG_MAX(SUB_LOG_MAX)
   ) dut (
+`endif
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .s_axil_awvalid_i(s_axil_awvalid_i),
