@@ -72,7 +72,7 @@ NTT_PNR_SYNTH = $(abspath $(SYNTH_DIR)/$(NTT_PNR_DESIGN))
 NTT_PNR_WORK = $(abspath $(NTT_PNR_DIR))/flow
 NTT_PNR_RESULTS = $(NTT_PNR_WORK)/results/asap7/$(NTT_PNR_DESIGN)/base
 NTT_PNR_CASE := dv/tests/cases/netlist_ntt_f64.json
-NTT_PNR_UNITS := gv_ntt_xpose gv_ntt_fetch
+NTT_PNR_UNITS := $(NTT_SYNTH_UNITS)
 
 # NTT_PNR_FLOW(design, netlist, work folder)
 NTT_PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -101,7 +101,8 @@ define NTT_TIMED
 endef
 
 .PHONY: pnr-ntt pnr-ntt-layout pnr-ntt-equivalence pnr-ntt-gates pnr-ntt-eq-synth pnr-ntt-eq-routed \
-	pnr-ntt-gate-test pnr-ntt-gate-reset $(addprefix pnr-ntt-unit-,$(NTT_PNR_UNITS))
+	pnr-ntt-gate-test pnr-ntt-gate-reset $(addprefix pnr-ntt-unit-,$(NTT_PNR_UNITS)) \
+	$(addprefix pnr-ntt-unit-eq-,$(NTT_PNR_UNITS))
 
 pnr-ntt: pnr-ntt-layout pnr-ntt-equivalence pnr-ntt-gates
 
@@ -131,3 +132,9 @@ pnr-ntt-gate-reset: synth-ntt-f64
 # One unit alone, to try the settings on a small layout with macros
 $(addprefix pnr-ntt-unit-,$(NTT_PNR_UNITS)): pnr-ntt-unit-%: synth-ntt-f64-%
 	$(call NTT_PNR_RUN,$*,$(abspath $(SYNTH_DIR)/ntt_f64_unit/$*)/netlist.v,$(abspath $(NTT_PNR_DIR))/unit_$*/flow,$(NTT_PNR_DIR)/unit_$*)
+
+# The routed netlist of one unit against that unit's own RTL
+$(addprefix pnr-ntt-unit-eq-,$(NTT_PNR_UNITS)): pnr-ntt-unit-eq-%:
+	$(call NTT_TIMED,equivalence-routed-$*,PLATFORM_DIR=$(PLATFORM_DIR) tools/equivalence.sh \
+	  $(abspath $(SYNTH_DIR)/ntt_f64_unit/$*) $(abspath $(NTT_PNR_DIR))/unit_$*/flow/results/asap7/$*/base/6_final.v \
+	  $(NTT_PNR_DIR)/unit_$*/eq_routed $(PNR_THREADS) $(PNR_EQ_BUDGET) $*)
