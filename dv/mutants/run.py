@@ -6,18 +6,37 @@ import csv
 import json
 import pathlib
 import re
+import os
+import resource
 import shutil
 import subprocess
 import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
-FILELIST = "rtl/gv_msm.f"
-GENERATED = {"gv_curve_pkg.sv"}
+HERE = pathlib.Path(__file__).resolve().parent
 MUTANTS = 30
 MAX_WAIVED = 2
 SKIP_COPY = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir")
+
+# One table per top. The pool of a table is the files of its list under its folder, without the
+# generated constant tables.
+TABLES = {
+    "msm": {"table": HERE / "mutants.tsv", "filelist": "rtl/gv_msm.f", "top": "gv_msm", "folder": "",
+            "generated": {"gv_curve_pkg.sv"}},
+    "ntt": {"table": HERE / "mutants_ntt.tsv", "filelist": "rtl/gv_ntt.f", "top": "gv_ntt", "folder": "ntt/",
+            "generated": {"gv_ntt_field_pkg.sv"}},
+}
+
+# Table-port request registers of gv_ntt, which are being moved into a library module. The draw
+# passes over them, by section heading or, in the core stage, by the port's own signals.
+MOVING_SECTIONS = {
+    "gv_ntt_scale.sv": "TABLE PORT REQUESTS",
+    "gv_ntt_check_weight.sv": "TABLE PORT REQUESTS",
+    "gv_ntt_core.sv": "TABLE PORT",
+}
+MOVING_LINES = {"gv_ntt_core_stage.sv": re.compile(r"\b(scrub_re|scrub_q|table_r\w*_o)\b")}
+SECTION = re.compile(r"^\s*// ([A-Z][A-Z0-9 ]+)$")
 
 # Lines that hold no logic of their own
 STRUCTURE = re.compile(
@@ -31,12 +50,14 @@ INSTANCE = re.compile(r"^(\w+(::\w+)?\s+(#\()?$|\w+\s+u_\w+\s*\($|\)\s*u_\w+\s*\
 COMPILE_ERROR = re.compile(r"(\.svh?:\d+(:\d+)?: error)|(^%Error: .*\.svh?:\d+)", re.MULTILINE)
 
 
-def rtl_files(root):
+def rtl_files(root, spec):
     base = root / "rtl"
     files = []
-    for line in (root / FILELIST).read_text().splitlines():
+    for line in (root / spec["filelist"]).read_text().splitlines():
         line = line.strip()
-        if line and not line.startswith(("+", "-", "//")) and pathlib.Path(line).name not in GENERATED:
+        if not line or line.startswith(("+", "-", "//")) or not line.startswith(spec["folder"]):
+            continue
+        if pathlib.Path(line).name not in spec["generated"]:
             files.append(base / line)
     return files
 
@@ -112,23 +133,42 @@ def assertion_blocks(path):
     return inside
 
 
-def list_candidates(root):
-    # Lines of assertion blocks stay in the list and are only marked, so that
-    # the drawn order of the other lines does not move.
-    for path in rtl_files(root):
+def moving_lines(path):
+    """Line numbers of the table-port request registers that are being moved."""
+    heading = MOVING_SECTIONS.get(path.name)
+    pattern = MOVING_LINES.get(path.name)
+    inside = set()
+    section = ""
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        match = SECTION.match(raw)
+        if match:
+            section = match.group(1)
+        code = raw.split("//", 1)[0]
+        if (heading and section == heading) or (pattern and pattern.search(code)):
+            inside.add(number)
+    return inside
+
+
+def list_candidates(root, spec):
+    # Lines of assertion blocks and moving lines stay in the list and are only
+    # marked, so that the drawn order of the other lines does not move.
+    for path in rtl_files(root, spec):
         relative = path.relative_to(root)
         marked = assertion_blocks(path)
+        moving = moving_lines(path)
         for number, raw in candidate_lines(path):
             mark = "\t(assertion block, passed over)" if number in marked else ""
+            mark = mark or ("\t(table-port request register, passed over)" if number in moving else "")
             print(f"{relative}:{number}\t{raw.strip()}{mark}")
 
 
-def load_table():
-    with TABLE.open() as handle:
+def load_table(name):
+    with TABLES[name]["table"].open() as handle:
         body = [line for line in handle if not line.startswith("#")]
     rows = list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
     for row in rows:
         row["cases"] = row["case"].split(",")
+        row["table"] = name
     return rows
 
 
@@ -194,37 +234,50 @@ def apply_mutant(copy, row, number):
     path.write_text("".join(lines))
 
 
-def builds(copy, log):
-    # Optimizations are off, since they take a third of the time and decide nothing about elaboration.
-    cmd = ["verilator", "--lint-only", "-O0", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include",
-           "-F", FILELIST, "--top-module", "gv_msm"]
+def run_child(cmd, cwd, handle):
+    """Exit code and CPU seconds of a command and of every process under it."""
+    process = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def builds(copy, log, spec):
+    # slang elaborates the whole top in under a second, where Verilator's lint takes 13 to 15 s of CPU.
+    cmd = ["slang", "-q", "-Irtl/include", "-F", spec["filelist"], "--top", spec["top"]]
     with log.open("w") as handle:
-        return subprocess.run(cmd, cwd=copy, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
+        code, cpu = run_child(cmd, copy, handle)
+    return code == 0, cpu
 
 
 def run_case(copy, case, out, timeout):
-    """Returns PASS, FAIL, TIMEOUT, BUILD or ERROR for one case."""
+    """Returns PASS, FAIL, TIMEOUT, BUILD or ERROR for one case, a detail and the CPU seconds."""
     cmd = [sys.executable, "dv/run_tests.py", "--case", case, "--out", str(out), "--jobs", "1",
            "--timeout", str(timeout)]
-    result = subprocess.run(cmd, cwd=copy, capture_output=True, text=True)
+    out.mkdir(parents=True, exist_ok=True)
+    summary = out / f"{case}.summary"
+    with summary.open("w") as handle:
+        _, cpu = run_child(cmd, copy, handle)
+    output = summary.read_text(errors="replace")
     state = ""
-    for line in result.stdout.splitlines():
+    detail = ""
+    for line in output.splitlines():
         fields = line.split()
         if len(fields) >= 2 and fields[1] == case:
             state = fields[0]
             if "no result within" in line:
-                return "TIMEOUT", line.strip()
+                return "TIMEOUT", line.strip(), cpu
             detail = line.strip()
     log = out / case / "run.log"
     text = log.read_text(errors="replace") if log.exists() else ""
-    if COMPILE_ERROR.search(text) or "case generation failed" in result.stdout:
-        return "BUILD", "build or case generation error"
+    if COMPILE_ERROR.search(text) or "case generation failed" in output:
+        return "BUILD", "build or case generation error", cpu
     if state == "PASS":
-        return "PASS", ""
+        return "PASS", "", cpu
     if state in ("FAIL", "KNOWN"):
-        return "FAIL", detail
-    tail = (result.stdout + result.stderr).strip().splitlines()
-    return "ERROR", tail[-1] if tail else "no result"
+        return "FAIL", detail, cpu
+    tail = output.strip().splitlines()
+    return "ERROR", tail[-1] if tail else "no result", cpu
 
 
 def check_mutant(row, number, source, work, timeout):
@@ -232,15 +285,17 @@ def check_mutant(row, number, source, work, timeout):
     copy = work / row["id"] / "repo"
     make_copy(source, copy)
     apply_mutant(copy, row, number)
-    if not builds(copy, work / row["id"] / "lint.log"):
-        return row, "BUILD ERROR", "the mutant does not elaborate", time.time() - start
+    ok, cpu = builds(copy, work / row["id"] / "lint.log", TABLES[row["table"]])
+    if not ok:
+        return row, "BUILD ERROR", "the mutant does not elaborate", time.time() - start, cpu
     for case in row["cases"]:
-        state, detail = run_case(copy, case, work / row["id"] / "tests", timeout)
+        state, detail, case_cpu = run_case(copy, case, work / row["id"] / "tests", timeout)
+        cpu += case_cpu
         if state == "FAIL":
-            return row, "KILLED", f"{case}: {detail}", time.time() - start
+            return row, "KILLED", f"{case}: {detail}", time.time() - start, cpu
         if state != "PASS":
-            return row, state, f"{case}: {detail}", time.time() - start
-    return row, "SURVIVED", ", ".join(row["cases"]), time.time() - start
+            return row, state, f"{case}: {detail}", time.time() - start, cpu
+    return row, "SURVIVED", ", ".join(row["cases"]), time.time() - start, cpu
 
 
 def case_cost(source, case):
@@ -248,55 +303,75 @@ def case_cost(source, case):
     return json.loads(path.read_text()).get("cost", 1) if path.exists() else 1
 
 
-def write_lines(source, rows, numbers):
-    """Rewrites the line, text and occurrence columns of the table from the lines found now."""
+def write_lines(source, name, rows, numbers):
+    """Rewrites the line, text and occurrence columns of a table from the lines found now."""
     found = {row["id"]: (numbers[row["id"]],) + occurrence(source, row, numbers[row["id"]])
-             for row in rows if row["id"] in numbers}
-    text = TABLE.read_text().splitlines(keepends=True)
+             for row in rows if row["id"] in numbers and row["table"] == name}
+    table = TABLES[name]["table"]
+    text = table.read_text().splitlines(keepends=True)
     header = next(index for index, line in enumerate(text) if not line.startswith("#"))
     columns = text[header].rstrip("\n").split("\t")
-    places = [columns.index(name) for name in ("line", "text", "occurrence")]
+    places = [columns.index(column) for column in ("line", "text", "occurrence")]
     for index in range(header + 1, len(text)):
         fields = text[index].rstrip("\n").split("\t")
         if fields[0] in found:
             for place, value in zip(places, found[fields[0]]):
                 fields[place] = str(value)
             text[index] = "\t".join(fields) + "\n"
-    TABLE.write_text("".join(text))
+    table.write_text("".join(text))
+
+
+def table_problems(name, rows):
+    problems = []
+    controls = sum(1 for row in rows if row["class"] == "control")
+    if len(rows) != MUTANTS or controls != MUTANTS // 2:
+        problems.append(f"the {name} table holds {len(rows)} mutants, {controls} of them control, "
+                        f"where {MUTANTS} are needed, half of them control")
+    waivers = sum(1 for row in rows if row["waiver"] != "")
+    if waivers > MAX_WAIVED:
+        problems.append(f"{waivers} mutants of the {name} table are waived, at most {MAX_WAIVED} may be")
+    return problems
+
+
+def process_cpu():
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--source", default=str(ROOT), help="repository to copy")
     parser.add_argument("--out", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per case")
+    parser.add_argument("--table", action="append", choices=sorted(TABLES), default=[],
+                        help="run only these tables (default: all)")
     parser.add_argument("--id", action="append", default=[], help="run only these mutants")
-    parser.add_argument("--candidates", action="store_true", help="list the candidate lines and stop")
+    parser.add_argument("--candidates", action="store_true", help="list the candidate lines of one table and stop")
     parser.add_argument("--locate", action="store_true", help="find every mutant's line and stop")
     parser.add_argument("--write-lines", action="store_true",
-                        help="with --locate, write the lines found into the table")
+                        help="with --locate, write the lines found into the tables")
     args = parser.parse_args()
 
     source = pathlib.Path(args.source).resolve()
+    names = args.table or sorted(TABLES)
     if args.candidates:
-        list_candidates(source)
+        if len(names) != 1:
+            print("--candidates needs exactly one --table")
+            return 2
+        list_candidates(source, TABLES[names[0]])
         return 0
 
-    rows = load_table()
+    rows = [row for name in names for row in load_table(name)]
     problems = []
     if not args.id:
-        controls = sum(1 for row in rows if row["class"] == "control")
-        if len(rows) != MUTANTS or controls != MUTANTS // 2:
-            problems.append(f"the table holds {len(rows)} mutants, {controls} of them control, "
-                            f"where {MUTANTS} are needed, half of them control")
-        waivers = sum(1 for row in rows if row["waiver"] != "")
-        if waivers > MAX_WAIVED:
-            problems.append(f"{waivers} mutants are waived, at most {MAX_WAIVED} may be")
+        for name in names:
+            problems += table_problems(name, [row for row in rows if row["table"] == name])
     else:
         unknown = sorted(set(args.id) - {row["id"] for row in rows})
         if unknown:
-            problems.append(f"no mutant {', '.join(unknown)} in the table")
+            problems.append(f"no mutant {', '.join(unknown)} in the tables")
         rows = [row for row in rows if row["id"] in args.id]
 
     # LOCATE
@@ -313,23 +388,25 @@ def main():
             print(f"{row['id']:4} {row['file']}:{number}{moved}")
     if args.locate:
         if args.write_lines and not problems:
-            write_lines(source, rows, numbers)
-            print(f"line numbers written to {TABLE.relative_to(ROOT)}")
+            for name in names:
+                write_lines(source, name, rows, numbers)
+                print(f"line numbers written to {TABLES[name]['table'].relative_to(ROOT)}")
         for problem in problems:
             print(f"FAIL {problem}")
         return 1 if problems else 0
     if problems:
         for problem in problems:
             print(f"FAIL {problem}")
-        print("mutants: not run, the table does not match the RTL")
+        print("mutants: not run, the tables do not match the RTL")
         return 1
 
     work = pathlib.Path(args.out).resolve()
     work.mkdir(parents=True, exist_ok=True)
     start = time.time()
 
-    # Every killing case must pass on the unmutated copy, or a kill means nothing. The
-    # mutants run beside the baseline, and no result counts until it has passed.
+    # Every killing case must pass on the unmutated copy, or a kill means nothing. One clean
+    # run of each distinct case serves every mutant that uses it. The mutants run beside the
+    # clean runs, and no result counts until they have passed.
     cases = sorted({case for row in rows for case in row["cases"]})
     baseline = work / "baseline" / "repo"
     make_copy(source, baseline)
@@ -340,6 +417,7 @@ def main():
     # Waived mutants run too, so that a waiver whose mutant is now killed shows up
     results = []
     failures = []
+    baseline_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for _, kind, item in tasks:
@@ -351,32 +429,40 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             kind, item = futures[future]
             if kind == "baseline":
-                state, detail = future.result()
-                print(f"baseline {state:8} {item} {detail}".rstrip(), flush=True)
+                state, detail, cpu = future.result()
+                baseline_cpu += cpu
+                print(f"baseline {state:8} {item} ({cpu:.0f} s CPU) {detail}".rstrip(), flush=True)
                 if state != "PASS":
                     failures.append(item)
                 continue
-            row, state, detail, seconds = future.result()
+            row, state, detail, seconds, cpu = future.result()
             if row["waiver"] != "" and state == "SURVIVED":
                 state, detail = "WAIVED", row["waiver"]
-            results.append((row, state))
+            results.append((row, state, cpu))
             place = f"{row['file']}:{numbers[row['id']]}"
-            print(f"{row['id']:4} {state:11} {place} ({seconds:.0f} s) {detail}", flush=True)
+            print(f"{row['id']:4} {state:11} {place} ({seconds:.0f} s, {cpu:.0f} s CPU) {detail}", flush=True)
 
     if failures:
         print(f"baseline fails {', '.join(sorted(failures))}, so no kill can be judged")
-        return 1
-
-    killed = sum(1 for _, state in results if state == "KILLED")
-    waived = sorted(row["id"] for row, state in results if state == "WAIVED")
-    unkilled = sorted(row["id"] for row, state in results if state not in ("KILLED", "WAIVED"))
-    stale = sorted(row["id"] for row, state in results if state == "KILLED" and row["waiver"] != "")
-    if stale:
-        print(f"waived but now killed, so the waiver can go: {' '.join(stale)}")
-    names = f" ({' '.join(unkilled)})" if unkilled else ""
-    print(f"mutants: {killed} killed, {len(waived)} waived, {len(unkilled)} not killed{names} "
-          f"in {time.time() - start:.0f} s")
-    return 1 if unkilled else 0
+    print(f"clean runs: {len(cases)} cases, {baseline_cpu:.0f} s CPU")
+    unkilled = []
+    for name in names:
+        table = [(row, state, cpu) for row, state, cpu in results if row["table"] == name]
+        if not table:
+            continue
+        killed = sum(1 for _, state, _ in table if state == "KILLED")
+        waived = [row["id"] for row, state, _ in table if state == "WAIVED"]
+        missed = sorted(row["id"] for row, state, _ in table if state not in ("KILLED", "WAIVED"))
+        stale = sorted(row["id"] for row, state, _ in table if state == "KILLED" and row["waiver"] != "")
+        if stale:
+            print(f"{name}: waived but now killed, so the waiver can go: {' '.join(stale)}")
+        listed = f" ({' '.join(missed)})" if missed else ""
+        cpu = sum(cpu for _, _, cpu in table)
+        print(f"mutants {name}: {killed} killed, {len(waived)} waived, {len(missed)} not killed{listed}, "
+              f"{cpu:.0f} s CPU")
+        unkilled += missed
+    print(f"mutants: {time.time() - start:.0f} s, {process_cpu():.0f} s CPU in all")
+    return 1 if unkilled or failures else 0
 
 
 if __name__ == "__main__":
