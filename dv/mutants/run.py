@@ -17,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
 MUTANTS = 30
 MAX_WAIVED = 2
+PROVED = "eqy"  # case column of a mutant proved equivalent
 SKIP_COPY = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir")
 
 # One table per top. The pool of a table is the files of its list under its folder, without the
@@ -244,7 +245,9 @@ def run_child(cmd, cwd, handle):
 
 def builds(copy, log, spec):
     # slang elaborates the whole top in under a second, where Verilator's lint takes 13 to 15 s of CPU.
-    cmd = ["slang", "-q", "-Irtl/include", "-F", spec["filelist"], "--top", spec["top"]]
+    # An out-of-range select is an error in slang but a warning in Verilator and the simulator, which
+    # build such a mutant (M14 narrows the slot index), so slang is held to the same rule.
+    cmd = ["slang", "-q", "-Wno-range-oob", "-Irtl/include", "-F", spec["filelist"], "--top", spec["top"]]
     with log.open("w") as handle:
         code, cpu = run_child(cmd, copy, handle)
     return code == 0, cpu
@@ -288,6 +291,9 @@ def check_mutant(row, number, source, work, timeout):
     ok, cpu = builds(copy, work / row["id"] / "lint.log", TABLES[row["table"]])
     if not ok:
         return row, "BUILD ERROR", "the mutant does not elaborate", time.time() - start, cpu
+    if row["cases"] == [PROVED]:
+        # The proof is recorded in README.rst and not run again here, for its run time.
+        return row, "EQUIVALENT", "proved equal to the original by eqy", time.time() - start, cpu
     for case in row["cases"]:
         state, detail, case_cpu = run_case(copy, case, work / row["id"] / "tests", timeout)
         cpu += case_cpu
@@ -407,7 +413,7 @@ def main():
     # Every killing case must pass on the unmutated copy, or a kill means nothing. One clean
     # run of each distinct case serves every mutant that uses it. The mutants run beside the
     # clean runs, and no result counts until they have passed.
-    cases = sorted({case for row in rows for case in row["cases"]})
+    cases = sorted({case for row in rows for case in row["cases"] if case != PROVED})
     baseline = work / "baseline" / "repo"
     make_copy(source, baseline)
     tasks = [(case_cost(source, case), "baseline", case) for case in cases]
@@ -451,14 +457,16 @@ def main():
         if not table:
             continue
         killed = sum(1 for _, state, _ in table if state == "KILLED")
+        proved = [row["id"] for row, state, _ in table if state == "EQUIVALENT"]
         waived = [row["id"] for row, state, _ in table if state == "WAIVED"]
-        missed = sorted(row["id"] for row, state, _ in table if state not in ("KILLED", "WAIVED"))
+        missed = sorted(row["id"] for row, state, _ in table if state not in ("KILLED", "EQUIVALENT", "WAIVED"))
         stale = sorted(row["id"] for row, state, _ in table if state == "KILLED" and row["waiver"] != "")
         if stale:
             print(f"{name}: waived but now killed, so the waiver can go: {' '.join(stale)}")
         listed = f" ({' '.join(missed)})" if missed else ""
         cpu = sum(cpu for _, _, cpu in table)
-        print(f"mutants {name}: {killed} killed, {len(waived)} waived, {len(missed)} not killed{listed}, "
+        print(f"mutants {name}: {killed} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
+              f"{len(missed)} not killed{listed}, "
               f"{cpu:.0f} s CPU")
         unkilled += missed
     print(f"mutants: {time.time() - start:.0f} s, {process_cpu():.0f} s CPU in all")
