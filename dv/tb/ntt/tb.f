@@ -3,5 +3,6 @@
 -I.
 ../tb_axi_mem.sv
 tb_ntt_harness.sv
+tb_ntt_invariants.sv
 tb_gv_ntt.sv
 tb_ntt_regs.c
