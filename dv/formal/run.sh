@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
-# Runs the proofs of the scheduler, the SEC-DED decoder and the NTT reorder and transposer side by side, then the simulation twins; fails unless all pass.
+# Runs the proofs of the scheduler, the SEC-DED decoder and the NTT reorder buffer, transposer, landing buffer and
+# write buffer side by side, then the simulation twins; fails unless all pass.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="$root/build/formal"
-# Each job is a .sby file and one of its tasks, or the file alone where it has none.
-jobs=(gv_sched.sby:bmc_narrow gv_secded.sby:check gv_sched.sby:bmc_fair gv_sched.sby:cover gv_sched.sby:bmc)
-jobs+=(ntt/gv_ntt_reorder.sby:bmc ntt/gv_ntt_reorder.sby:bmc_flush ntt/gv_ntt_reorder.sby:cover
-       ntt/gv_ntt_xpose.sby:bmc ntt/gv_ntt_xpose.sby:bmc_flush ntt/gv_ntt_xpose.sby:bmc_square ntt/gv_ntt_xpose.sby:cover)
+# Each job is a .sby file and one of its tasks, or the file alone where it has none. The longest
+# start first, so that no long task is left to run alone at the end.
+jobs=(gv_sched.sby:bmc_narrow gv_sched.sby:cover ntt/gv_ntt_reorder.sby:bmc gv_sched.sby:bmc
+      ntt/gv_ntt_reorder.sby:bmc_flush ntt/gv_ntt_store.sby:bmc_address ntt/gv_ntt_store.sby:bmc_beats
+      ntt/gv_ntt_store.sby:bmc_rest ntt/gv_ntt_land.sby:bmc_order ntt/gv_ntt_land.sby:bmc_rest
+      ntt/gv_ntt_xpose.sby:bmc_flush ntt/gv_ntt_xpose.sby:bmc_square ntt/gv_ntt_land.sby:bmc_marker
+      ntt/gv_ntt_store.sby:cover ntt/gv_ntt_land.sby:cover ntt/gv_ntt_xpose.sby:bmc gv_sched.sby:bmc_fair
+      ntt/gv_ntt_xpose.sby:cover gv_secded.sby:check ntt/gv_ntt_reorder.sby:cover)
 seeds=(1 2 3 4)
 twins=1
 
@@ -45,9 +50,10 @@ for job in "${jobs[@]+"${jobs[@]}"}"; do
     sby -f -d "$build/$name" "$file" ${task:+"$task"} >"$build/$name.log" 2>&1
     rc=$?
     result=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build/$name.log" | tail -1)
+    cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$build/$name.log" | tail -1)
     elapsed=$(( $(date +%s) - start ))
     if [ "$rc" -eq 0 ] && [ "$result" = PASS ]; then
-      echo "formal $name: PASS (${elapsed} s)"
+      echo "formal $name: PASS (${elapsed} s, ${cpu:-?} s CPU)"
     else
       echo "formal $name: ${result:-ERROR} (rc $rc, ${elapsed} s), see $build/$name.log"
       exit 1
@@ -93,6 +99,10 @@ if [ "$twins" -eq 1 ]; then
   run_twin secded "$build/sim_secded.log" --build "$build/sim_secded" --top tb_gv_secded_formal \
     --seed 1 -f dv/formal/gv_secded_formal.f
   for seed in 1 2; do
+    run_twin "ntt land seed $seed" "$build/ntt/sim_land_$seed.log" --build "$build/ntt/sim_land" \
+      --top tb_gv_ntt_land_twin --seed "$seed" -f dv/formal/ntt/gv_ntt_land_twin.f --rand-init gv_ntt_fetch_land
+    run_twin "ntt store seed $seed" "$build/ntt/sim_store_$seed.log" --build "$build/ntt/sim_store" \
+      --top tb_gv_ntt_store_twin --seed "$seed" -f dv/formal/ntt/gv_ntt_store_twin.f --rand-init gv_ntt_store
     run_twin "ntt reorder seed $seed" "$build/ntt/sim_reorder_$seed.log" --build "$build/ntt/sim_reorder" \
       --top tb_gv_ntt_reorder_twin --seed "$seed" -f dv/formal/ntt/gv_ntt_reorder_twin.f --rand-init gv_ntt_core_reorder
     run_twin "ntt xpose seed $seed" "$build/ntt/sim_xpose_$seed.log" --build "$build/ntt/sim_xpose" \
