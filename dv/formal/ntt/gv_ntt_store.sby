@@ -6,13 +6,13 @@ cover rest
 
 [options]
 bmc_beats: mode bmc
-bmc_beats: depth 14
+bmc_beats: depth 24
 bmc_address: mode bmc
-bmc_address: depth 14
+bmc_address: depth 18
 bmc_rest: mode bmc
-bmc_rest: depth 14
+bmc_rest: depth 26
 cover: mode cover
-cover: depth 28
+cover: depth 21
 multiclock off
 
 [engines]

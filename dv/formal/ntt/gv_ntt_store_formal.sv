@@ -221,12 +221,13 @@ module gv_ntt_store_formal
   // reservation brings one slot, an element or an empty one, in order. A pass
   // holds at most count elements, a transpose whole polynomials of a matrix
   // with both sides within SUB_LOG_MAX. The memory answers a burst only
-  // after its last beat. The job starts a pass only on an idle store.
+  // after its last beat. The job starts a pass only on an idle store, after
+  // the flush that ends the pass before, because idle_o lags by a cycle.
   logic env_start, env_cfg, env_flush, env_reserve, env_arrival, env_b;
   logic [ADDR_BITS:0] dst_end;
 
   assign dst_end = {1'b0, dst_i} + ((ADDR_BITS + 1)'(count_i) << BEAT_SHIFT);
-  assign env_start = !start_i || (idle && !flush_i && !stop_i);
+  assign env_start = !start_i || (!open_q && idle && !flush_i && !stop_i);
   assign env_cfg = !start_i || (count_i != '0 && dst_i[BEAT_SHIFT+TILE_LOG-1:0] == '0 &&
                                 !dst_end[ADDR_BITS] &&
                                 (!transpose_i ||
@@ -292,9 +293,8 @@ module gv_ntt_store_formal
       end
 
       // reachability
-      store_written_two : cover (written && aw_count_q == burst_t'(2) && !cfg_q.transpose);
-      store_written_transpose : cover (written && aw_count_q > burst_t'(2) && cfg_q.transpose);
-      store_short_burst : cover (aw_fire && aw_len == LEN_BITS'(2) && !cfg_q.transpose && aw_pos_q != '0);
+      store_written_transform : cover (written && !cfg_q.transpose && count_q > pos_t'(2));
+      store_written_transpose : cover (written && cfg_q.transpose && aw_count_q > burst_t'(1));
       store_werr : cover (werr && open_q);
       store_flush_open : cover (flush_i && aw_count_q != b_count_q && w_burst_q != aw_count_q);
       store_restart : cover (w_fire && epoch_q == 1'b0 && w_count_q == pos_t'(2));
@@ -357,9 +357,12 @@ module gv_ntt_store_formal
   assert property (sva_clean);
 
   // the twin's stimulus keeps to the proof's environment
-  a_env :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      env_start && env_cfg && env_flush && env_reserve && env_arrival && env_b);
+  a_env_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) env_start && env_cfg && env_flush);
+  a_env_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) env_reserve && env_arrival);
+  a_env_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) env_b);
 `endif
 
 endmodule

@@ -121,7 +121,7 @@ module tb_gv_ntt_store_twin;
       log_y = LOG_BITS'($urandom_range(SUB_LOG_MAX, 1));
       while (int'(log_x) + int'(log_y) >= POS_BITS) log_y = log_y - 1'b1;
       log_n = int'(log_x) + int'(log_y);
-      count = POS_BITS'((1 << log_n) * $urandom_range(((1 << (POS_BITS - 1)) >> log_n) + 1, 1));
+      count = POS_BITS'((1 << log_n) * $urandom_range(((1 << POS_BITS) - 1) >> log_n, 1));
     end else begin
       log_x = LOG_BITS'(1);
       log_y = LOG_BITS'(1);
