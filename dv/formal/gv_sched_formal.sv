@@ -16,6 +16,9 @@ module gv_sched_formal
     parameter int ENV_WAIT = 2,
     parameter int LOOKUP_BOUND = 16,
     parameter int FULL_BOUND = 48,
+    // Property groups proved: 1 progress, 2 conservation, 4 conflict freedom,
+    // ownership and parking
+    parameter int CHECKS = 7,
     localparam int FE = FIELD_BITS,
     localparam int BUCKET_ADDR_BITS = WINDOW_BITS - 1,
     localparam int SLOT_IDX_BITS = $clog2(BATCH_MAX)
@@ -662,35 +665,41 @@ module gv_sched_formal
   always @(posedge clk_i) begin
     if (rst_ni) begin
       // progress
-      progress_release_at_once : assert (release_at_once);
-      progress_one_outcome : assert (one_outcome);
-      progress_fresh_reserve : assert (fresh_within_reserve);
-      progress_lookup_bound : assert (!FAIR || lookup_in_bound);
-      progress_full_bound : assert (!FAIR || full_in_bound);
+      if (CHECKS[0]) begin
+        progress_release_at_once : assert (release_at_once);
+        progress_one_outcome : assert (one_outcome);
+        progress_fresh_reserve : assert (fresh_within_reserve);
+        progress_lookup_bound : assert (!FAIR || lookup_in_bound);
+        progress_full_bound : assert (!FAIR || full_in_bound);
+      end
 
       // conservation
-      conserve_sum : assert (!accum_done || sums_match);
-      conserve_done : assert (!accum_done || env_quiet);
-      conserve_no_duplicate : assert (!in_flight_q[TOKEN_BITS-1]);
-      conserve_set_empty : assert (!bwr_fire || set_empty);
-      conserve_clear_genuine : assert (!bwr_fire || clear_genuine);
-      conserve_op_operands : assert (!op_fire || (op_from_bucket && op_shape));
-      conserve_no_failure : assert (!win_fail);
+      if (CHECKS[1]) begin
+        conserve_sum : assert (!accum_done || sums_match);
+        conserve_done : assert (!accum_done || env_quiet);
+        conserve_no_duplicate : assert (!in_flight_q[TOKEN_BITS-1]);
+        conserve_set_empty : assert (!bwr_fire || set_empty);
+        conserve_clear_genuine : assert (!bwr_fire || clear_genuine);
+        conserve_op_operands : assert (!op_fire || (op_from_bucket && op_shape));
+        conserve_no_failure : assert (!win_fail);
+      end
 
       // conflict freedom
-      batch_distinct : assert (!(op_fire && bucket_op) || !batch_bucket_q[op_batch][op_bucket]);
-      batch_slot_order : assert (!op_fire || op_slot_new);
-      batch_den : assert (!den_fire || den_matches);
-      batch_close : assert (!den_fire || close_complete);
+      if (CHECKS[2]) begin
+        batch_distinct : assert (!(op_fire && bucket_op) || !batch_bucket_q[op_batch][op_bucket]);
+        batch_slot_order : assert (!op_fire || op_slot_new);
+        batch_den : assert (!den_fire || den_matches);
+        batch_close : assert (!den_fire || close_complete);
 
-      // bucket ownership
-      read_no_write_in_flight : assert (!read_fire || read_clean);
-      read_queue_room : assert (!read_fire || (read_count_q < READ_COUNT_BITS'(READS)));
-      write_after_read : assert (!bwr_fire || write_owed);
+        // bucket ownership
+        read_no_write_in_flight : assert (!read_fire || read_clean);
+        read_queue_room : assert (!read_fire || (read_count_q < READ_COUNT_BITS'(READS)));
+        write_after_read : assert (!bwr_fire || write_owed);
 
-      // parking slots
-      park_within_busy : assert (parked_busy);
-      owned_within_busy : assert (owned_busy);
+        // parking slots
+        park_within_busy : assert (parked_busy);
+        owned_within_busy : assert (owned_busy);
+      end
     end
   end
 

@@ -7,12 +7,13 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="$root/build/formal"
 # Each job is a .sby file and one of its tasks, or the file alone where it has none. The longest
 # start first, so that no long task is left to run alone at the end.
-jobs=(gv_sched.sby:bmc_narrow gv_sched.sby:cover ntt/gv_ntt_reorder.sby:bmc gv_sched.sby:bmc
-      ntt/gv_ntt_reorder.sby:bmc_flush ntt/gv_ntt_store.sby:bmc_address ntt/gv_ntt_store.sby:bmc_beats
-      ntt/gv_ntt_store.sby:bmc_rest ntt/gv_ntt_land.sby:bmc_order ntt/gv_ntt_land.sby:bmc_rest
-      ntt/gv_ntt_xpose.sby:bmc_flush ntt/gv_ntt_xpose.sby:bmc_square ntt/gv_ntt_land.sby:bmc_marker
-      ntt/gv_ntt_store.sby:cover ntt/gv_ntt_land.sby:cover ntt/gv_ntt_xpose.sby:bmc gv_sched.sby:bmc_fair
-      ntt/gv_ntt_xpose.sby:cover gv_secded.sby:check ntt/gv_ntt_reorder.sby:cover)
+jobs=(gv_sched.sby:bmc_narrow_conserve ntt/gv_ntt_store.sby:bmc_rest gv_sched.sby:cover gv_sched.sby:bmc_conserve
+      ntt/gv_ntt_store.sby:bmc_beats ntt/gv_ntt_land.sby:bmc_order ntt/gv_ntt_reorder.sby:bmc_flush
+      ntt/gv_ntt_land.sby:bmc_marker ntt/gv_ntt_store.sby:bmc_address ntt/gv_ntt_xpose.sby:bmc_flush
+      ntt/gv_ntt_reorder.sby:bmc ntt/gv_ntt_xpose.sby:bmc_square gv_sched.sby:bmc_narrow_batch gv_sched.sby:bmc_batch
+      gv_sched.sby:bmc_fair ntt/gv_ntt_land.sby:bmc_rest ntt/gv_ntt_xpose.sby:bmc ntt/gv_ntt_store.sby:cover
+      ntt/gv_ntt_land.sby:cover gv_sched.sby:bmc_narrow_progress gv_sched.sby:bmc_progress ntt/gv_ntt_xpose.sby:cover
+      gv_secded.sby:check ntt/gv_ntt_reorder.sby:cover)
 seeds=(1 2 3 4)
 twins=1
 

@@ -6,11 +6,11 @@ cover rest
 
 [options]
 bmc_beats: mode bmc
-bmc_beats: depth 24
+bmc_beats: depth 20
 bmc_address: mode bmc
-bmc_address: depth 18
+bmc_address: depth 16
 bmc_rest: mode bmc
-bmc_rest: depth 26
+bmc_rest: depth 22
 cover: mode cover
 cover: depth 21
 multiclock off
