@@ -67,11 +67,26 @@
         int'(actions[upset_slot].addr) == unit;
   endfunction
 
-  // A forced product can leave the field's range, which the design's own assertions refuse, so
-  // they are held off until the next descriptor read.
+  // A forced product can leave the field's range, which the assertions of the units that carry
+  // field values refuse, so their assert directives are held off until the next descriptor read.
+  // Their cover directives and every other unit's assertions stay on, so that a record reason
+  // reached through the upset is counted.
+  localparam int AC_ON = 3;
+  localparam int AC_OFF = 4;
+  localparam int AC_ASSERTION_TYPES = 15;  // concurrent, immediate and both deferred kinds
+  localparam int AC_ASSERT_DIRECTIVE = 1;
+
+  function automatic void hold_range_checks();
+    if (checks_held) return;
+    $assertcontrol(AC_OFF, AC_ASSERTION_TYPES, AC_ASSERT_DIRECTIVE, 0, u_harness.dut.u_scale,
+                   u_harness.dut.u_core, u_harness.dut.u_check, u_harness.dut.u_setup);
+    checks_held = 1'b1;
+  endfunction
+
   always @(posedge clk)
     if (checks_held && u_harness.m_arvalid && u_harness.m_arready && u_harness.m_arid == 0) begin
-      $asserton(0, u_harness.dut);
+      $assertcontrol(AC_ON, AC_ASSERTION_TYPES, AC_ASSERT_DIRECTIVE, 0, u_harness.dut.u_scale,
+                     u_harness.dut.u_core, u_harness.dut.u_check, u_harness.dut.u_setup);
       checks_held = 1'b0;
     end
 
@@ -196,8 +211,7 @@
         if (seen >= actions[i].nth) break; \
       end \
     end \
-    if (!checks_held) $assertoff(0, u_harness.dut); \
-    checks_held = 1'b1; \
+    hold_range_checks(); \
     value = PATH.product_o ^ actions[i].value[FE-1:0]; \
     upset_done(i, $sformatf("%s product %0d from %h to %h", LABEL, seen, PATH.product_o, value)); \
     force PATH.product_o = value; \
@@ -243,8 +257,7 @@
       end \
       if (PATH.out_valid_o && (WHEN)) begin \
         spoiled++; \
-        if (!checks_held) $assertoff(0, u_harness.dut); \
-        checks_held = 1'b1; \
+        hold_range_checks(); \
         value = PATH.product_o ^ actions[i].value[FE-1:0]; \
         force PATH.product_o = value; \
         @(posedge clk); \
