@@ -71,21 +71,19 @@
   // field values refuse, so their assert directives are held off until the next descriptor read.
   // Their cover directives and every other unit's assertions stay on, so that a record reason
   // reached through the upset is counted.
-  localparam int AC_ON = 3;
-  localparam int AC_OFF = 4;
-  localparam int AC_ASSERTION_TYPES = 15;  // concurrent, immediate and both deferred kinds
-  localparam int AC_ASSERT_DIRECTIVE = 1;
-
+  // The control arguments are literals, because Verilator takes no constant names there: 4 is
+  // off and 3 on, 15 every concurrent, immediate and deferred assertion, and 1 the assert
+  // directive alone. Verilator ignores the scopes and holds every assert directive.
   function automatic void hold_range_checks();
     if (checks_held) return;
-    $assertcontrol(AC_OFF, AC_ASSERTION_TYPES, AC_ASSERT_DIRECTIVE, 0, u_harness.dut.u_scale,
+    $assertcontrol(4, 15, 1, 0, u_harness.dut.u_scale,
                    u_harness.dut.u_core, u_harness.dut.u_check, u_harness.dut.u_setup);
     checks_held = 1'b1;
   endfunction
 
   always @(posedge clk)
     if (checks_held && u_harness.m_arvalid && u_harness.m_arready && u_harness.m_arid == 0) begin
-      $assertcontrol(AC_ON, AC_ASSERTION_TYPES, AC_ASSERT_DIRECTIVE, 0, u_harness.dut.u_scale,
+      $assertcontrol(3, 15, 1, 0, u_harness.dut.u_scale,
                      u_harness.dut.u_core, u_harness.dut.u_check, u_harness.dut.u_setup);
       checks_held = 1'b0;
     end
