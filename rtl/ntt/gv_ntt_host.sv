@@ -247,6 +247,7 @@ module gv_ntt_host
   logic [RING_BITS-1:0] ring_mask, ring_tail, ring_head;
   logic busy, done_ok, done_error, werr, pfault, retry, timeout, rtimeout, pass_event;
   logic [31:0] pass_timeout;
+  logic pfault_flag, fault_hold;
 
   // READ AND WRITE MASTERS
   logic desc_req_valid, desc_req_ready, desc_beat_valid;
@@ -291,7 +292,7 @@ module gv_ntt_host
       .enable_o         (enable),
       .abort_o          (abort),
       .halted_o         (halted),
-      .pfault_o         (setup_hold_o),
+      .pfault_o         (pfault_flag),
       .dring_base_o     (dring_base),
       .cring_base_o     (cring_base),
       .ring_mask_o      (ring_mask),
@@ -384,6 +385,7 @@ module gv_ntt_host
       .setup_ready_i    (setup_ready_q),
       .tables_ready_i   (tables_ready_q),
       .setup_fault_i    (setup_fault_q),
+      .fault_hold_o     (fault_hold),
       .record_valid_o   (record_valid),
       .record_ready_i   (record_ready),
       .record_addr_o    (record_addr),
@@ -391,6 +393,10 @@ module gv_ntt_host
       .record_done_i    (record_done),
       .record_resp_i    (record_resp)
   );
+
+  // The hold of setup starts when a job ends with PERM_FAULT and lasts while
+  // STATUS.PFAULT is held.
+  assign setup_hold_o = pfault_flag || fault_hold;
 
   // READ MASTER
   gv_axi_rd #(

@@ -81,6 +81,7 @@ module gv_ntt_job
     input  logic                  setup_ready_i,
     input  logic                  tables_ready_i,
     input  logic                  setup_fault_i,
+    output logic                  fault_hold_o,    // PERM_FAULT ended the job, flag not yet set
 
     // COMPLETION RECORD
     output logic                          record_valid_o,
@@ -219,7 +220,7 @@ module gv_ntt_job
   logic [gv_ntt_pkg::INDEX_BITS-1:0] index_q;
   logic [RECORD_COUNT_BITS-1:0] retries_q, passes_q;
   logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q, pass_evt_q;
-  logic fetch_late_q, record_late_q;
+  logic fetch_late, fault_drop_q;
   logic record_sent_q;
 
   gv_ntt_job_ring u_ring (
@@ -252,30 +253,30 @@ module gv_ntt_job
 
   // SETTLE AND TIME-OUT COUNTS
   // The descriptor fetch and the record write share the pass count, with
-  // their own progress. Each of them times out once at most, and the engine
-  // then goes on waiting for the answer.
-  logic settled, timed, timeout_fire, fetch_wait, record_wait, ring_wait, ring_end, ring_fire;
+  // their own progress.
+  logic settled, timeout_fire, pass_timed, fetch_wait, record_wait, ring_fire;
 
-  assign fetch_wait = (state_q inside {J_DESC_REQ, J_DESC_BEATS});
+  assign pass_timed  = (state_q inside {J_RUN, J_STOP, J_FLUSH});
+  assign fetch_wait  = (state_q inside {J_DESC_REQ, J_DESC_BEATS});
   assign record_wait = (state_q inside {J_RECORD_REQ, J_RECORD_WAIT});
-  assign ring_wait = fetch_wait || record_wait;
-  assign timed = ring_wait || (state_q inside {J_RUN, J_STOP, J_FLUSH});
-  assign ring_end = ((state_q == J_DESC_BEATS) && desc_beat_valid_i && desc_beat_i.last) ||
-      ((state_q == J_RECORD_WAIT) && record_done_i);
-  assign ring_fire = timeout_fire && !ring_end &&
-      ((fetch_wait && !fetch_late_q) || (record_wait && !record_late_q));
 
   gv_ntt_job_timer #(
       .SETTLE(SETTLE)
   ) u_timer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .moved_i       (moved),
-      .timed_i       (timed),
-      .progress_i    (ring_wait ? ring_progress_i : progress_i),
-      .pass_timeout_i(pass_timeout_i),
-      .settled_o     (settled),
-      .fire_o        (timeout_fire)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .moved_i        (moved),
+      .pass_timed_i   (pass_timed),
+      .fetch_wait_i   (fetch_wait),
+      .record_wait_i  (record_wait),
+      .new_job_i      (state_q == J_ADDR_LOW),
+      .progress_i     (progress_i),
+      .ring_progress_i(ring_progress_i),
+      .pass_timeout_i (pass_timeout_i),
+      .settled_o      (settled),
+      .fire_o         (timeout_fire),
+      .ring_fire_o    (ring_fire),
+      .fetch_late_o   (fetch_late)
   );
 
   // STOP EVENTS
@@ -285,6 +286,17 @@ module gv_ntt_job
 
   assign stop_end = (state_q inside {J_STOP, J_FLUSH}) && (after_q == AFTER_RETRY) &&
       (store_werr_i || bad_i);
+
+  // TABLE FAULTS OUTSIDE A JOB
+  // A job owns a table fault from the request of its tables to its record.
+  // One seen while a descriptor is fetched or checked is reported at once,
+  // and that descriptor is dropped and fetched again after the clear.
+  logic fetching, outside_fault, fetch_dropped;
+
+  assign fetching = (state_q inside {J_ADDR_LOW, J_ADDR_HIGH, J_DESC_REQ, J_DESC_BEATS, J_CHECK});
+  assign outside_fault = setup_fault_i && !fault_told_q &&
+      (fetching || (state_q inside {J_IDLE, J_RECORD_REQ, J_RECORD_WAIT}));
+  assign fetch_dropped = fault_drop_q || (outside_fault && fetching);
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,8 +329,7 @@ module gv_ntt_job
       retry_evt_q <= 1'b0;
       timeout_evt_q <= 1'b0;
       pass_evt_q <= 1'b0;
-      fetch_late_q <= 1'b0;
-      record_late_q <= 1'b0;
+      fault_drop_q <= 1'b0;
       record_sent_q <= 1'b0;
     end else begin
       check_start_q <= 1'b0;
@@ -334,16 +345,17 @@ module gv_ntt_job
       timeout_evt_q <= 1'b0;
       pass_evt_q <= 1'b0;
 
-      if (ring_fire) begin
-        timeout_evt_q <= 1'b1;
-        if (fetch_wait) fetch_late_q <= 1'b1;
-        else record_late_q <= 1'b1;
-      end
+      if (ring_fire) timeout_evt_q <= 1'b1;
 
       // An abort is held for the job that is running when it is written.
       if (abort_i) abort_q <= 1'b1;
       // A held table fault is reported once, by a record or alone.
       if (!setup_fault_i) fault_told_q <= 1'b0;
+      if (outside_fault) begin
+        pfault_q <= 1'b1;
+        fault_told_q <= 1'b1;
+        if (fetching) fault_drop_q <= 1'b1;
+      end
 
       if (stop_end) begin
         fail_pass_q <= pass_q;
@@ -362,11 +374,7 @@ module gv_ntt_job
         // RING FETCH
         J_IDLE: begin
           abort_q <= 1'b0;
-          // A table fault of a build outside a job has no record to carry it.
-          if (setup_fault_i && !fault_told_q) begin
-            pfault_q <= 1'b1;
-            fault_told_q <= 1'b1;
-          end
+          fault_drop_q <= 1'b0;
           // The halt reaches halted_i a cycle after the job ends, so the
           // job's own fault pulses also hold the fetch.
           if (enable_i && !halted_i && !pfault_q && !werr_q && tables_ready_i &&
@@ -384,8 +392,6 @@ module gv_ntt_job
           fail_pass_q <= PASS_ONE;
           index_q <= '0;
           record_sent_q <= 1'b0;
-          fetch_late_q <= 1'b0;
-          record_late_q <= 1'b0;
           state_q <= J_ADDR_HIGH;
         end
 
@@ -401,9 +407,9 @@ module gv_ntt_job
           if (desc_beat_valid_i) begin
             if (desc_beat_i.resp inside {RESP_SLVERR, RESP_DECERR}) desc_error_q <= 1'b1;
             if (desc_beat_i.last) begin
-              // A fetch that timed out is dropped and fetched again once
-              // the host has cleared the halt.
-              if (fetch_late_q) begin
+              // A fetch that timed out or met a table fault is dropped and
+              // fetched again once the host has cleared the halt.
+              if (fetch_late || fetch_dropped) begin
                 state_q <= J_IDLE;
               end else if (desc_error_q || (desc_beat_i.resp inside {RESP_SLVERR, RESP_DECERR})) begin
                 status_q <= NST_DESC_ERROR;
@@ -423,17 +429,12 @@ module gv_ntt_job
         // coset job is one of those checks and is waited for.
         J_CHECK: begin
           if (check_done) begin
-            if (check_reason != NRSN_NONE) begin
+            if (fetch_dropped) begin
+              state_q <= J_IDLE;
+            end else if (check_reason != NRSN_NONE) begin
               status_q <= NST_BAD_DESC;
               reason_q <= check_reason;
               state_q  <= J_RECORD_REQ;
-            end else if (setup_fault_i && !fault_told_q) begin
-              // A fault that came after the job left idle ends it before
-              // any of its tables is asked for.
-              status_q <= NST_PERM_FAULT;
-              reason_q <= NRSN_TABLE;
-              fault_told_q <= 1'b1;
-              state_q <= J_RECORD_REQ;
             end else if (abort_q && !coset) begin
               status_q <= NST_ABORTED;
               state_q  <= J_RECORD_REQ;
@@ -650,8 +651,8 @@ module gv_ntt_job
               done_ok_q <= (status_q == NST_OK);
               done_error_q <= (status_q != NST_OK);
             end
-            pfault_q <= (status_q == NST_PERM_FAULT);
-            state_q  <= J_IDLE;
+            if (status_q == NST_PERM_FAULT) pfault_q <= 1'b1;
+            state_q <= J_IDLE;
           end
         end
 
@@ -687,6 +688,11 @@ module gv_ntt_job
   assign rebuild_o = rebuild_q;
   assign setup_abort_o = setup_abort_q;
 
+  // Setup builds nothing from the end of a job with PERM_FAULT. The pulse
+  // covers the cycle between the record's end and the flag.
+  assign fault_hold_o = pfault_q ||
+      ((state_q inside {J_RECORD_REQ, J_RECORD_WAIT}) && (status_q == NST_PERM_FAULT));
+
   assign busy_o = (state_q != J_IDLE);
   assign done_ok_o = done_ok_q;
   assign done_error_o = done_error_q;
@@ -715,15 +721,19 @@ module gv_ntt_job
   `GV_ASSERT(pass_in_plan,
              (state_q == J_RUN) |-> (six_step ? (pass_q != PASS_ONE) : (pass_q == PASS_ONE)))
   `GV_ASSERT(retry_once, retry_o |-> $past(!retry_q))
-  `GV_ASSERT(timeout_in_pass, timeout_o |-> $past(timed))
+  `GV_ASSERT(timeout_in_pass, timeout_o |-> $past(fetch_wait || record_wait || pass_timed))
   `GV_ASSERT(timeout_off_at_zero, (pass_timeout_i == '0) |-> !timeout_fire)
-  `GV_ASSERT(rtimeout_in_ring_wait, rtimeout_o |-> ring_wait)
+  `GV_ASSERT(rtimeout_in_ring_wait, rtimeout_o |-> (fetch_wait || record_wait))
   `GV_ASSERT(rtimeout_single, rtimeout_o |=> !rtimeout_o)
   `GV_ASSERT(late_fetch_no_record,
-             fetch_late_q && (state_q == J_DESC_BEATS) |=> (state_q inside {J_DESC_BEATS, J_IDLE}))
+             fetch_late && (state_q == J_DESC_BEATS) |=> (state_q inside {J_DESC_BEATS, J_IDLE}))
   `GV_ASSERT(prepare_after_check, prepare_o |-> $past(check_done && (check_reason == NRSN_NONE)))
   `GV_ASSERT(setup_requests_apart, !(prepare_o && rebuild_o))
   `GV_ASSERT(record_on_record_channel, (state_q == J_RECORD_WAIT) |-> record_channel_i)
+  `GV_ASSERT(dropped_fetch_no_record, fault_drop_q |-> !record_valid_o)
+  `GV_ASSERT(
+      one_fault_report,
+      !(outside_fault && (state_q == J_RECORD_WAIT) && record_done_i && (status_q == NST_PERM_FAULT)))
   `GV_ASSERT_KNOWN(state_known, state_q)
 
 `ifdef GV_ASSERT_ON

@@ -26,7 +26,7 @@ module gv_ntt_setup
     output logic                              table_miss_o,
     output logic [gv_pkg::AXIL_DATA_BITS-1:0] setup_cycles_o,
     input  logic                              pass_active_i,
-    input  logic                              hold_i,             // STATUS.PFAULT
+    input  logic                              hold_i,             // permanent fault held
     input  logic                              scrub_enable_i,
     input  logic [gv_pkg::AXIL_DATA_BITS-1:0] scrub_interval_i,
     output logic                              scrub_corrected_o,
@@ -160,11 +160,11 @@ module gv_ntt_setup
   logic job_turn, job_pending, need_build, need_any, nothing_to_build;
   logic [1:0] eval_count_q;
 
-  // Nothing is built from a table fault until the host has cleared the
-  // permanent fault that reports it, so a fault that persists cannot rebuild
-  // without end. The clear starts a new pair of attempts. A build that is
-  // running when the host sees a permanent fault is cancelled, and its table
-  // stays invalid.
+  // Nothing is built from a table fault, or from the end of a job with a
+  // permanent fault, until the host has cleared STATUS.PFAULT, so a fault
+  // that persists cannot rebuild without end. The clear starts a new pair of
+  // attempts. A build that is running when the hold starts is cancelled, and
+  // its table stays invalid.
   assign blocked = fault_q || hold_i;
   assign fault_cleared = hold_q && !hold_i;
   assign job_turn = job_valid_q && !blocked;
