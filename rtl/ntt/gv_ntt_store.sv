@@ -414,8 +414,9 @@ module gv_ntt_store
   `GV_ASSERT(store_skid_room, ram_rvalid |-> skid_in_ready)
   `GV_ASSERT(store_response_expected, b_valid_q |-> (closed_q != '0))
   `GV_ASSERT(store_response_open, aw_fire |-> (open_q != '1))
+  // The controller flushes only after the last write response, so no burst is open.
+  `GV_ASSERT(store_flush_closed, flush_i |-> (open_q == '0))
   `GV_COVER(store_room_low, !room_o && active_q)
-  `GV_COVER(store_flush_open, flush_i && (open_q != '0))
   `GV_COVER(store_buffer_full, int'(used_q) + ROOM_MARGIN >= WBUF_DEPTH)
   `GV_COVER(store_word_corrected, ram_corrected)
   `GV_COVER(store_word_lost, ram_lost)
