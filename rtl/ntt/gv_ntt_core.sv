@@ -48,7 +48,7 @@ module gv_ntt_core
   // LATENCY
   // Every slot leaves CYCLE_LATENCY cycles after it came in, whatever the
   // size and the bubbles. The element at position k of input row r leaves
-  // in the output slot of input slot r * M + k + latency_slots(log_m).
+  // in the output slot of input slot r * M + k + 2 * M - 1.
   // These mirror the stage and reorder pipelines, and core_fixed_latency
   // below holds them to it.
   localparam int RAM_LATENCY = 3;
@@ -71,10 +71,6 @@ module gv_ntt_core
   endfunction
 
   localparam int CYCLE_LATENCY = core_cycles();
-
-  function automatic int latency_slots(input int log_m);
-    return (2 << log_m) - 1;
-  endfunction
 
   // TABLE READ LATENCY
   // tbl_rvalid_o follows tbl_re_i by this many cycles.
