@@ -68,10 +68,11 @@ module gv_table_req #(
 
   // ASSERTIONS
   `GV_ASSERT_KNOWN(table_strobes_known, {we_i, re_i})
+  // The compares are 32 bits wide, because the own fields can be as wide as the bus.
   `GV_ASSERT(table_write_fits,
-             write_own |-> ((wbank_i >> BANK_BITS) == '0) && ((waddr_i >> ADDR_BITS) == '0))
+             write_own |-> ((32'(wbank_i) >> BANK_BITS) == 0) && ((32'(waddr_i) >> ADDR_BITS) == 0))
   `GV_ASSERT(table_read_fits,
-             read_own |-> ((rbank_i >> BANK_BITS) == '0) && ((raddr_i >> ADDR_BITS) == '0))
+             read_own |-> ((32'(rbank_i) >> BANK_BITS) == 0) && ((32'(raddr_i) >> ADDR_BITS) == 0))
   `GV_ASSERT(table_write_known, write_own |-> !$isunknown({wbank_i, waddr_i, wdata_i}))
   `GV_ASSERT(table_read_known, read_own |-> !$isunknown({rbank_i, raddr_i}))
 
