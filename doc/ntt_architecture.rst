@@ -404,9 +404,10 @@ weights are tried again. A second failure of the same table sets
 ``fault``.
 
 Setup builds nothing while ``fault`` or its ``hold`` input is set.
-``hold`` is ``STATUS.PFAULT``, which the job controller sets for the fault
-by the job's record or, outside a job, at once. A build that is running
-when ``hold`` rises is cancelled like an abort. The falling edge of
+``hold`` is ``STATUS.PFAULT`` or the job controller's ``fault_hold``, which
+is high from the cycle in which a job ends with ``PERM_FAULT`` until the
+flag is set by its record. A build that is running when ``hold`` rises is
+cancelled like an abort. The falling edge of
 ``hold`` (the host's clear) clears ``fault`` and drops the job, so setup
 then rebuilds only the invalid stage twiddles and ``w`` tables, each as a
 new command with its own pair of attempts. The job controller fetches no
@@ -461,8 +462,17 @@ input, unregistered, so late array beats do not count and the flag is set
 within three cycles of the count reaching PASS_TIMEOUT). A time-out there
 raises ``rtimeout`` once per transfer, which sets ``STATUS.RTIMEOUT`` and
 halts the ring, and the controller stays in its state until the transfer
-ends. A fetch that timed out returns to idle on its last beat without a
-record, so the same slot is fetched again after the clear.
+ends. The timer keeps the late flag of each transfer. A fetch that timed
+out returns to idle on its last beat without a record, so the same slot is
+fetched again after the clear.
+
+A table fault that setup reports while the controller is idle, fetches or
+checks a descriptor or writes a record is a fault outside a job. The
+controller pulses ``pfault`` at once and marks the fault told, so the
+record of a later job does not report it again. A fetch or check under way
+is finished and then dropped like a fetch that timed out. From the request
+of the job's tables to the start of its record, the fault ends the job
+with ``PERM_FAULT`` and reason TABLE instead.
 
 The store owns AW and W from the arming of a pass until it has no burst
 left in the middle, and the record writer owns them otherwise. The owner
