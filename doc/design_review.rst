@@ -268,7 +268,11 @@ The plan of the NTT engine had the same review before its design work,
 again by reviewers who had only the requirements and the plan. They worked
 cases in ordinary operation, at the limits, through errors and changes of
 mode, and against the budgets. NR1 to NR10 are their findings, and each fix
-was made in the plan before the RTL was written. The covering cases are
+was made in the plan before the RTL was written. NR11 to NR18 come from
+the same kind of review of two later changes to the interface, the
+time-out of the descriptor fetch and of the record write and the hold of
+setup after a table fault that persists, worked against the interface
+specification only. The covering cases are
 those in ``dv/tests/cases`` as they stand, top-level cases ``ntt_*`` and the
 core's own testbench ``unit_ntt_core_*``. The table does not record their
 results.
@@ -321,8 +325,10 @@ results.
        as well.
      - ntt_upset_setup (product upsets in the builds of the stage twiddles
        and the w tables after reset, of the h and h^-1 tables, of the
-       weights, and in the core while the weights stream). No NTT upset
-       campaign exists yet.
+       weights, and in the core while the weights stream). The NTT upset
+       campaign (``make upsets-ntt``, 1,000 trials over a 2^13-point forward
+       coset job at SUB_LOG_MAX 12) injects into setup's products too. It
+       has not been run yet.
    * - NR4
      - n = 16 with src = 2^64 - 2^20 and dst = 0. Nothing refused an array
        that runs past 2^64, and a 64-bit overlap compare misses the wrap,
@@ -343,8 +349,9 @@ results.
      - major
      - The write buffer is a SEC-DED RAM from the store's input to the W
        channel, and an uncorrectable word fails the pass.
-     - ntt_upset_rams (a write buffer word flipped). No NTT upset campaign
-       exists yet. The store's input register ahead of the encoder has no
+     - ntt_upset_rams (a write buffer word flipped). The NTT upset campaign
+       (``make upsets-ntt``) draws write buffer words too and has not been
+       run yet. The store's input register ahead of the encoder has no
        code, as the architecture notes state.
    * - NR6
      - Room is reserved at admission for the 550 to 700 cycles of
@@ -405,6 +412,100 @@ results.
      - ntt_rate_forward_2_16, ntt_rate_batch_inverse and ntt_rate_latency
        (the second of two identical jobs, PERF_SETUP printed after every
        job), ntt_back_to_back. The first of these is in the ntt-rate suite.
+   * - NR11
+     - An abort written during a descriptor fetch whose read data is held
+       100,000 cycles with PASS_TIMEOUT at 65,536. One rule applied the
+       abort to the fetched job (record ABORTED), the other gave the wait
+       no abort (record OK), and an abort held at a fetch time-out had no
+       owner.
+     - medium
+     - An abort during a fetch that ends in time applies to that job. One
+       held at a fetch time-out is dropped with the descriptor, and one
+       during a record write is dropped as for any record.
+     - ntt_rtimeout_abort (aborts before and after a fetch time-out and
+       after a record time-out, every job expected OK)
+   * - NR12
+     - The host clears STATUS.RTIMEOUT at once while the read data of the
+       fetch is held 200,000 cycles. A count that restarts fires again near
+       cycle 131,000, and a saturated count sets the flag again at once, so
+       the ring either resumes or stays halted.
+     - medium
+     - A transfer times out once at most, and CNT_TIMEOUT counts 1 for it.
+     - ntt_rtimeout_once (AR and record B held 200,000 cycles and cleared
+       at once, CNT_TIMEOUT 2 for the two transfers)
+   * - NR13
+     - PASS_TIMEOUT is 0 during a fetch whose read data is held 300,000
+       cycles, and the host writes 65,536 at wait cycle 100,000. Whether
+       the count runs while the value is 0 was not stated, so the time-out
+       came within three cycles of the write or 65,536 cycles after it.
+     - low
+     - The count runs whatever the value, also while it is 0, and a value
+       written at or below a running count fires within three cycles of
+       the write.
+     - ntt_rtimeout_written (PASS_TIMEOUT lowered from 2^20 to 65,536 at
+       wait cycle 100,000). No case yet writes the value from 0.
+   * - NR14
+     - A scrubbed uncorrectable word in a valid factor table while
+       STATUS.PFAULT is held after a persistent build fault. One sentence
+       said CNT_ECC_UNCORR does not count during the hold, the next that
+       a scrubbed uncorrectable word counts.
+     - low
+     - No build runs during the hold, so builds add nothing to
+       CNT_TABLE_MISS or CNT_ECC_UNCORR. The scrubber still counts the
+       uncorrectable words that it finds.
+     - No case yet (a persistent build fault with the scrubber on and a
+       two-bit upset during the hold).
+   * - NR15
+     - A pass fails its checksum, the rebuild before the retry meets a w
+       table whose two copies always disagree, and the record's write
+       response of the PERM_FAULT job is held 100,000 cycles. The hold
+       started only when the record set STATUS.PFAULT, so setup could
+       rebuild the w tables meanwhile, fail twice more outside a job and
+       count CNT_PFAULT twice for one fault.
+     - medium
+     - Setup builds nothing from the cycle in which a job ends with
+       PERM_FAULT, whatever the reason, until the host clears
+       STATUS.PFAULT. A table fault already stopped setup until the clear,
+       and the hold now covers the record write of every PERM_FAULT job.
+     - No case yet (an always-disagreeing w table build in the rebuild
+       before a retry, with the record's write response held).
+   * - NR16
+     - With the scrubber on, the read data of a descriptor fetch is held
+       50,000 cycles, the scrubber finds an uncorrectable stage twiddle
+       word, and the rebuild fails twice. The fault lay neither in a job
+       nor outside one, so the fetched job could end PERM_FAULT with a
+       record, wait under the hold, or be dropped.
+     - medium
+     - A table fault belongs to a job only from the end of the job's
+       descriptor checks until its record write starts. At any other time,
+       the fetch and checks included, it is outside a job and sets
+       STATUS.PFAULT at once with no record, and a descriptor fetched or
+       checked meanwhile is dropped and fetched again once the ring
+       resumes.
+     - No case yet (a scrub upset on a stage twiddle word and an
+       always-disagreeing build while the fetch is held).
+   * - NR17
+     - The record's write response comes PASS_TIMEOUT + 1 cycles after its
+       last W beat. The time-out could fire up to three cycles after the
+       count reached PASS_TIMEOUT, and no rule said whether an answer in
+       those cycles is late.
+     - low
+     - The wait times out when PASS_TIMEOUT + 1 cycles in a row pass
+       without a handshake of its transfer. An answer in those cycles ends
+       the wait, and a later one is late, also before the flag reads set.
+     - No case yet (a write response held for an exact number of cycles
+       after the last W beat).
+   * - NR18
+     - Paragraphs that the new rules left standing still said that setup
+       rebuilds the tables whenever they are invalid during the hold, that
+       an uncorrectable table word is rebuilt at once, that the ring
+       resumes once PFAULT and WERR are clear, and that a fetch that never
+       answers leaves the engine busy until reset.
+     - low
+     - Those paragraphs were rewritten, and RTIMEOUT was added to HALTED
+       and to the resume rule.
+     - ntt_rtimeout_desc_r, ntt_rtimeout_record_b and the other
+       ntt_rtimeout cases (HALTED and the resume after the clear)
 
 The reviewers also recomputed figures of the plan that hold:
 

@@ -574,11 +574,11 @@ These items are open for gv_ntt. Missed targets and checks come first.
 - `make formal` proves only the core's reorder buffer and the tile
   transposer, both bounded at small sizes.
 - `make mutants` plants no fault in gv_ntt.
-- There is no upset campaign for gv_ntt, so the target of at least 99
-  percent correct results over 1,000 upsets has not been measured. Only the
-  directed upset cases of `make test` (ntt_upset_*) inject upsets. They
-  reach only copy 0 of the scaling stage, the top core stage and digit 0 of
-  the w and h tables, never the h^-1 tables or digits 1 and 2.
+- The gv_ntt upset campaign (`make upsets-ntt`, 1,000 trials over a
+  2^13-point forward coset job at SUB_LOG_MAX 12) has not been run, so the
+  target of at least 99 percent correct results over 1,000 upsets has not
+  been measured. Until it runs, the directed upset cases (ntt_upset_*) and
+  the campaign's 20-trial slice in `make test` are the only upset checks.
 - The testbench's memory model returns write responses in order, so write
   responses never reorder across IDs.
 - `doc/ntt_architecture.rst` (What the design does not protect) lists the
@@ -595,10 +595,12 @@ Weak points found by reading the design, which no case shows:
   behind a data burst left in its middle, and a descriptor fetch that waits
   behind array reads still queued for ARREADY, are timed from their request,
   as `doc/ntt_interface.rst` (Pass time-out) states.
-- A double fault in the reset-time build, or in a rebuild between jobs that
-  the scrubber started, sets STATUS.PFAULT without a record. The testbench
-  has no step that expects that and clears it, so the rule that the ring
-  then resumes is checked only by reading.
+- No case yet shows the hold of setup from the end of a PERM_FAULT job
+  while its record write is late, a descriptor dropped because a table
+  fault outside a job came during its fetch, or the exact cycle at which a
+  late answer of a ring transfer still times out (`doc/ntt_interface.rst`,
+  Faults and retries and Pass time-out). These rules are checked only by
+  reading.
 - An uncorrectable core word in the weights stream also rebuilds the stage
   twiddles, because the core's error does not say which of its RAMs the
   word came from, which costs setup time after a delay or reorder word.
