@@ -7,6 +7,7 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
   cfg FE SUB_LOG_MAX                    build, checked against the compiled top
   watchdog CYCLES                       cycle limit of the whole run
   mem LATENCY STALL_PERCENT REORDER SEED
+  wmem STALL_PERCENT                    stalls of WREADY and BVALID apart from the other channels
   rderr LO HI RESP                      read beats in [LO, HI) answer RESP (1 EXOKAY, 2 SLVERR,
                                         3 DECERR)
   wrerr LO HI RESP                      write beats in [LO, HI) answer RESP, and are not stored
@@ -407,6 +408,8 @@ class Case:
         self.emit("watchdog", spec.get("watchdog_cycles", 1_000_000))
         self.emit("mem", memory.get("latency", 200), memory.get("stall_percent", 25),
                   int(memory.get("reorder", True)), spec.get("seed", 1))
+        if "write_stall_percent" in memory:
+            self.emit("wmem", memory["write_stall_percent"])
         if "pass_timeout" in spec:
             self.emit("timeout", f"{spec['pass_timeout']:x}")
         if "scrub" in spec:

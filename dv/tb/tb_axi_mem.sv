@@ -64,6 +64,7 @@ module tb_axi_mem
   logic [AXI_DATA_BITS-1:0] mem[longint unsigned];
   int unsigned latency = 200;
   int unsigned stall_percent = 25;
+  int write_stall_percent = -1;  // WREADY and BVALID stalls, stall_percent when negative
   bit reorder = 1'b1;
   longint unsigned error_lo[MAX_ERRORS];
   longint unsigned error_hi[MAX_ERRORS];
@@ -226,6 +227,10 @@ module tb_axi_mem
 
   function automatic bit go();
     return ($urandom % 100) >= stall_percent;
+  endfunction
+
+  function automatic bit write_go();
+    return ($urandom % 100) >= (write_stall_percent < 0 ? stall_percent : write_stall_percent);
   endfunction
 
   function automatic void protocol_error(input string msg);
@@ -392,7 +397,7 @@ module tb_axi_mem
           end
         end
       end
-      wready_o <= go() && (writes.size() > 0);
+      wready_o <= write_go() && (writes.size() > 0);
 
       // WRITE RESPONSE
       if (bvalid_o && bready_i) begin
@@ -400,7 +405,7 @@ module tb_axi_mem
         bvalid_o <= 1'b0;
       end else if (!bvalid_o) begin
         int pick = pick_response();
-        if (pick >= 0 && go()) begin
+        if (pick >= 0 && write_go()) begin
           b_pick = pick;
           bvalid_o <= 1'b1;
           bid_o    <= bresps[pick].id;

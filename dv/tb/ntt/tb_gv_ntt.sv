@@ -350,6 +350,8 @@ module tb_gv_ntt;
   int desc_reads = 0;
   int array_reads = 0;
   int desc_fetches[int];  // descriptor reads of each job
+  longint backlog = 0;  // array read beats of the attempt not yet matched by a data write beat
+  longint backlog_peak = 0;
 
   // TIME-OUTS OF THE DESCRIPTOR FETCH AND THE RECORD WRITE
   localparam int WAIT_DESC = 0;
@@ -458,6 +460,7 @@ module tb_gv_ntt;
             attempt++;
             attempt_beats = 0;
             attempt_written = 1'b0;
+            backlog = 0;
             host_event(EV_READ, current_seq, attempt);
           end
         end
@@ -518,6 +521,9 @@ module tb_gv_ntt;
       end
       if (u_harness.m_wvalid && u_harness.m_wready && current_seq >= 0 && attempt >= 0)
         attempt_beats++;
+      if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rid != 0) backlog++;
+      if (u_harness.m_wvalid && u_harness.m_wready && !record_burst_open) backlog--;
+      if (backlog > backlog_peak) backlog_peak = backlog;
 
       // WRITE RESPONSES
       if (u_harness.m_bvalid && u_harness.m_bready) begin
@@ -1080,6 +1086,10 @@ module tb_gv_ntt;
           code = $fscanf(fd, "%d %d %d %d", n0, n1, n2, n3);
           u_harness.u_mem.configure(n0, n1, n2 != 0, n3);
         end
+        "wmem": begin
+          code = $fscanf(fd, "%d", n0);
+          u_harness.u_mem.write_stall_percent = n0;
+        end
         "rderr": begin
           code = $fscanf(fd, "%h %h %d", a0, a1, n0);
           u_harness.u_mem.add_error(a0, a1, n0[1:0]);
@@ -1287,6 +1297,7 @@ module tb_gv_ntt;
           reg_read("CNT_ECC_CORR", value);
           $display("NOTE ECC words corrected %0d", value);
           $display("NOTE 512-byte reads in flight peaked at %0d", inflight_peak);
+          $display("NOTE array read beats ran ahead of data write beats by up to %0d", backlog_peak);
           if (inflight_min >= 0) begin
             $display("RATE name=reads_in_flight peak=%0d target=%0d", inflight_peak, inflight_min);
             if (inflight_peak < inflight_min)

@@ -440,7 +440,7 @@ module tb_ntt_harness
       end
       begin
         automatic bit held = w_held();
-        m_wready <= go() && (writes.size() > 0) && !held;
+        m_wready <= u_mem.write_go() && (writes.size() > 0) && !held;
       end
 
       // WRITE RESPONSE
@@ -450,7 +450,7 @@ module tb_ntt_harness
         m_bvalid <= 1'b0;
       end else if (!m_bvalid) begin
         automatic int pick = pick_response();
-        if (pick >= 0 && go()) begin
+        if (pick >= 0 && u_mem.write_go()) begin
           b_pick = pick;
           m_bvalid <= 1'b1;
           m_bid    <= responses[pick].id;
