@@ -342,6 +342,14 @@ module tb_gv_ntt;
     return -1;
   endfunction
 
+  function automatic int driver_action_armed();
+    foreach (actions[i])
+      if (actions[i].armed && !actions[i].done &&
+          actions[i].kind inside {ACT_ABORT, ACT_RESET, ACT_TIMEOUT, ACT_DISABLE})
+        return i;
+    return -1;
+  endfunction
+
   // BUS MONITOR
   logic [AXI_LEN_BITS-1:0] read_len[1<<AXI_ID_BITS][$];
   int inflight = 0;
@@ -867,7 +875,8 @@ module tb_gv_ntt;
     actions[i].done = 1'b1;
     case (actions[i].kind)
       ACT_ABORT: begin
-        $display("NOTE abort at cycle %0d, job %0d attempt %0d", cycle, current_seq, attempt);
+        $display("NOTE abort at cycle %0d (due %0d), job %0d attempt %0d", cycle, actions[i].due,
+                 current_seq, attempt);
         reg_write("CTRL", header("CTRL_ENABLE") | header("CTRL_ABORT"));
         $display("NOTE abort written at cycle %0d", cycle);
       end
@@ -1003,6 +1012,18 @@ module tb_gv_ntt;
       if ((irq_bits & ~(owed | kinds)) != 0)
         mismatch($sformatf("IRQ_STATUS %h with no completion of that kind", irq_bits));
       owed = kinds & ~irq_bits;
+    end
+
+    // ACTIONS STILL ARMED
+    // A record can complete before an action that its job armed is due. The action is then taken
+    // at its own cycle with the ring idle, so that it never lands on a job of the next phase.
+    for (int act = driver_action_armed(); act >= 0 && !phase_cut; act = driver_action_armed()) begin
+      while (actions[act].due > cycle) @(posedge clk);
+      take_action(act);
+    end
+    if (phase_cut) begin
+      $display("NOTE phase cut by reset after its last completion");
+      return;
     end
 
     // QUIET RING
