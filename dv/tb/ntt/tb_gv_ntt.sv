@@ -342,6 +342,14 @@ module tb_gv_ntt;
     return -1;
   endfunction
 
+  function automatic int driver_action_armed();
+    foreach (actions[i])
+      if (actions[i].armed && !actions[i].done &&
+          actions[i].kind inside {ACT_ABORT, ACT_RESET, ACT_TIMEOUT, ACT_DISABLE})
+        return i;
+    return -1;
+  endfunction
+
   // BUS MONITOR
   logic [AXI_LEN_BITS-1:0] read_len[1<<AXI_ID_BITS][$];
   int inflight = 0;
@@ -350,6 +358,8 @@ module tb_gv_ntt;
   int desc_reads = 0;
   int array_reads = 0;
   int desc_fetches[int];  // descriptor reads of each job
+  longint backlog = 0;  // array read beats of the attempt not yet matched by a data write beat
+  longint backlog_peak = 0;
 
   // TIME-OUTS OF THE DESCRIPTOR FETCH AND THE RECORD WRITE
   localparam int WAIT_DESC = 0;
@@ -458,6 +468,7 @@ module tb_gv_ntt;
             attempt++;
             attempt_beats = 0;
             attempt_written = 1'b0;
+            backlog = 0;
             host_event(EV_READ, current_seq, attempt);
           end
         end
@@ -518,6 +529,9 @@ module tb_gv_ntt;
       end
       if (u_harness.m_wvalid && u_harness.m_wready && current_seq >= 0 && attempt >= 0)
         attempt_beats++;
+      if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rid != 0) backlog++;
+      if (u_harness.m_wvalid && u_harness.m_wready && !record_burst_open) backlog--;
+      if (backlog > backlog_peak) backlog_peak = backlog;
 
       // WRITE RESPONSES
       if (u_harness.m_bvalid && u_harness.m_bready) begin
@@ -861,7 +875,8 @@ module tb_gv_ntt;
     actions[i].done = 1'b1;
     case (actions[i].kind)
       ACT_ABORT: begin
-        $display("NOTE abort at cycle %0d, job %0d attempt %0d", cycle, current_seq, attempt);
+        $display("NOTE abort at cycle %0d (due %0d), job %0d attempt %0d", cycle, actions[i].due,
+                 current_seq, attempt);
         reg_write("CTRL", header("CTRL_ENABLE") | header("CTRL_ABORT"));
         $display("NOTE abort written at cycle %0d", cycle);
       end
@@ -999,6 +1014,18 @@ module tb_gv_ntt;
       owed = kinds & ~irq_bits;
     end
 
+    // ACTIONS STILL ARMED
+    // A record can complete before an action that its job armed is due. The action is then taken
+    // at its own cycle with the ring idle, so that it never lands on a job of the next phase.
+    for (int act = driver_action_armed(); act >= 0 && !phase_cut; act = driver_action_armed()) begin
+      while (actions[act].due > cycle) @(posedge clk);
+      take_action(act);
+    end
+    if (phase_cut) begin
+      $display("NOTE phase cut by reset after its last completion");
+      return;
+    end
+
     // QUIET RING
     repeat (16) @(posedge clk);
     reg_read("IRQ_STATUS", irq_bits);
@@ -1079,6 +1106,10 @@ module tb_gv_ntt;
         "mem": begin
           code = $fscanf(fd, "%d %d %d %d", n0, n1, n2, n3);
           u_harness.u_mem.configure(n0, n1, n2 != 0, n3);
+        end
+        "wmem": begin
+          code = $fscanf(fd, "%d", n0);
+          u_harness.u_mem.write_stall_percent = n0;
         end
         "rderr": begin
           code = $fscanf(fd, "%h %h %d", a0, a1, n0);
@@ -1287,6 +1318,7 @@ module tb_gv_ntt;
           reg_read("CNT_ECC_CORR", value);
           $display("NOTE ECC words corrected %0d", value);
           $display("NOTE 512-byte reads in flight peaked at %0d", inflight_peak);
+          $display("NOTE array read beats ran ahead of data write beats by up to %0d", backlog_peak);
           if (inflight_min >= 0) begin
             $display("RATE name=reads_in_flight peak=%0d target=%0d", inflight_peak, inflight_min);
             if (inflight_peak < inflight_min)
