@@ -61,7 +61,7 @@ def run_case(path, case, out, group_dir, built, timeout):
     """Runs one case, building the group's binary when built is false.
 
     Returns the name, a state (PASS, FAIL, BUILD, DATA, TIMEOUT or GEN), a
-    detail line and the seconds taken.
+    detail line, the seconds taken and the CPU seconds of the build and run.
     """
     name = case["name"]
     work = out / "cases" / name
@@ -72,7 +72,7 @@ def run_case(path, case, out, group_dir, built, timeout):
     start = time.time()
     with (work / "run.log").open("w") as log:
         if not run_tests.generate(path, case, work, log):
-            return name, "GEN", "case generation failed", time.time() - start
+            return name, "GEN", "case generation failed", time.time() - start, 0.0
         cmd = run_tests.sim_command(case, path, work, "verilator")
         cmd[cmd.index("--build") + 1] = str(group_dir)
         plusargs = [cmd[i + 1] for i, word in enumerate(cmd) if word == "--plusarg"]
@@ -84,28 +84,27 @@ def run_case(path, case, out, group_dir, built, timeout):
             (group_dir / "coverage.dat").unlink(missing_ok=True)
         log.write(" ".join(cmd) + "\n")
         log.flush()
-        try:
-            sim = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=work, timeout=timeout,
-                                 env=BUILD_ENV)
-        except subprocess.TimeoutExpired:
-            return name, "TIMEOUT", f"no result within {timeout} s", time.time() - start
+        code, cpu = run_tests.simulate(cmd, log, timeout, folder=work, env=BUILD_ENV)
     seconds = time.time() - start
+    (work / "cpu.txt").write_text(f"{cpu:.1f}\n")
+    if code is None:
+        return name, "TIMEOUT", f"no result within {timeout} s", seconds, cpu
     if not built:
         if not binary.exists():
-            return name, "BUILD", f"Verilator build failed, see {group_dir / 'verilator_build.log'}", seconds
+            return name, "BUILD", f"Verilator build failed, see {group_dir / 'verilator_build.log'}", seconds, cpu
         if (group_dir / "coverage.dat").exists():
             (group_dir / "coverage.dat").rename(data)
 
     lines = [line.strip() for line in (work / "run.log").read_text(errors="replace").splitlines()]
-    passed = sim.returncode == 0 and any(line in run_tests.PASS_MARKS for line in lines)
+    passed = code == 0 and any(line in run_tests.PASS_MARKS for line in lines)
     passed = passed and not any(line.startswith("TEST FAILED") for line in lines)
     detail = next((line for line in lines if line.startswith(("TEST FAILED", "FAIL", "%Error", "Error"))), "")
     problem = check_data(data)
     if problem:
-        return name, "DATA", f"{problem} ({detail or f'exit {sim.returncode}'})", seconds
+        return name, "DATA", f"{problem} ({detail or f'exit {code}'})", seconds, cpu
     if not passed:
-        return name, "FAIL", detail or f"exit {sim.returncode}, no pass line", seconds
-    return name, "PASS", "", seconds
+        return name, "FAIL", detail or f"exit {code}, no pass line", seconds, cpu
+    return name, "PASS", "", seconds, cpu
 
 
 class Scheduler:
@@ -147,13 +146,13 @@ class Scheduler:
             try:
                 result = run_case(path, case, self.out, self.group_dirs[key], built, self.timeout)
             except Exception as error:  # noqa: BLE001, a crash of one case must not stop the others
-                result = (case["name"], "BUILD" if not built else "ERROR", f"runner error: {error}", 0.0)
+                result = (case["name"], "BUILD" if not built else "ERROR", f"runner error: {error}", 0.0, 0.0)
             with self.lock:
                 self.record(result)
                 if not built:
                     for later_path, later_case in self.groups[key][1:]:
                         if result[1] == "BUILD":
-                            self.record((later_case["name"], "BUILD", "its group's build failed", 0.0))
+                            self.record((later_case["name"], "BUILD", "its group's build failed", 0.0, 0.0))
                         else:
                             self.push(later_case.get("cost", 1), key, (later_path, later_case), True)
                 self.pending -= 1
@@ -355,6 +354,43 @@ def report(points, waivers, threshold, missed_out):
     return failures
 
 
+def select(cases, out):
+    """Prints the smallest set of builds whose cases hit every point that the selected cases hit.
+
+    Greedy set cover over the hit points of each build, weighed by the CPU
+    time of its build and runs (cpu.txt of each case).
+    """
+    groups = collections.OrderedDict()
+    for path, case in cases:
+        groups.setdefault(build_key(path, case), []).append(case["name"])
+    hits, weight = {}, {}
+    for key, names in groups.items():
+        hits[key] = set()
+        weight[key] = 0.0
+        for name in names:
+            work = out / "cases" / name
+            if check_data(work / "coverage.dat"):
+                print(f"FAIL {name} has no coverage data to select from")
+                return 1
+            points, _ = load_points(work / "coverage.dat")
+            hits[key] |= {point for point, count in points.items() if count}
+            weight[key] += float((work / "cpu.txt").read_text()) if (work / "cpu.txt").exists() else 0.0
+    left = set().union(*hits.values())
+    print(f"{len(left)} points hit by the {len(cases)} cases of {len(groups)} builds")
+    chosen = []
+    while left:
+        best = max(hits, key=lambda key: len(hits[key] & left) / max(weight[key], 1.0))
+        print(f"take {' '.join(word for word in best if '=' in word) or top_of(best):50} "
+              f"{len(hits[best] & left):5d} new points, {weight[best]:6.0f} s CPU, {', '.join(groups[best])}")
+        left -= hits[best]
+        chosen.append(best)
+    for key in groups:
+        if key not in chosen:
+            print(f"leave {' '.join(word for word in key if '=' in word) or top_of(key):49} "
+                  f"{weight[key]:6.0f} s CPU, {', '.join(groups[key])}")
+    return 0
+
+
 def main():
     global BLOCK, WAIVERS
     parser = argparse.ArgumentParser()
@@ -367,36 +403,45 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per case")
     parser.add_argument("--build-jobs", type=int, default=0,
-                        help="compile jobs of each Verilator build, the cores shared out over --jobs when 0")
+                        help="compile jobs of each Verilator build, when 0 one under GV_SIM_SLOTS and else "
+                             "the cores shared out over --jobs")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true", help="merge and report the data of an earlier run")
+    parser.add_argument("--select", action="store_true",
+                        help="print the fewest builds whose cases hit every point of an earlier run")
     args = parser.parse_args()
 
     BLOCK = args.block
     WAIVERS = ROOT / "dv" / WAIVER_FILES[BLOCK]
     start = time.time()
     cores = os.cpu_count() or 2
-    BUILD_ENV["SIM_BUILD_JOBS"] = str(args.build_jobs or max(1, cores // max(args.jobs, 1)))
+    # A build holds one shared slot, so it compiles on one core when the slots are in use
+    shared = 1 if run_tests.SLOTS else max(1, cores // max(args.jobs, 1))
+    BUILD_ENV["SIM_BUILD_JOBS"] = str(args.build_jobs or shared)
     out = pathlib.Path(args.out or ROOT / "build" / ("coverage" if BLOCK == "msm" else "coverage_ntt")).resolve()
     out.mkdir(parents=True, exist_ok=True)
     waivers, failures = load_waivers()
     known = run_tests.load_known()
     results = []
+    totals = {"cpu": 0.0}
 
     def record(result):
-        name, state, detail, seconds = result
+        name, state, detail, seconds, cpu = result
         results.append((name, state, detail))
+        totals["cpu"] += cpu
         shown = state
         if state == "FAIL" and name in known:
             shown = "KNOWN"
         elif state == "PASS" and name in known:
             shown = "PASS (listed as a known issue)"
-        print(f"{shown:6} {name} ({seconds:.0f} s) {detail}".rstrip(), flush=True)
+        print(f"{shown:6} {name} ({seconds:.0f} s, {cpu:.0f} s CPU) {detail}".rstrip(), flush=True)
 
     cases = run_tests.load_cases(args.suite or [SUITES[BLOCK]], set(args.case))
     if not cases:
         print("no test case selected")
         return 1
+    if args.select:
+        return select(cases, out)
     if not args.report_only:
         for stale in (out / "cases").glob("*/coverage.dat"):
             stale.unlink()
@@ -442,6 +487,8 @@ def main():
     if failed:
         failures.append(f"cases that failed, did not build or left no coverage data under Verilator: "
                         f"{', '.join(failed)}")
+    if not args.report_only:
+        print(f"build and run CPU time: {totals['cpu']:.0f} s")
     for failure in failures:
         print(f"FAIL {failure}")
     print(f"coverage {'passed' if not failures else 'failed'} in {time.time() - start:.0f} s")

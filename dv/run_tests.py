@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import json
 import os
 import pathlib
@@ -16,6 +18,36 @@ CASES = ROOT / "dv" / "tests" / "cases"
 KNOWN = ROOT / "dv" / "tests" / "known_issues.txt"
 SIM = ROOT / "tools" / "sim.sh"
 PASS_MARKS = ("TEST PASSED", "PASS")
+# A folder of lock files, one per core, that every runner of one CI run shares
+SLOTS = os.environ.get("GV_SIM_SLOTS", "")
+
+
+@contextlib.contextmanager
+def slot():
+    """Holds one of the slots that GV_SIM_SLOTS names, or none when it is unset.
+
+    A lock is freed by the kernel when its holder dies, so a crash loses no slot.
+    """
+    if not SLOTS:
+        yield
+        return
+    files = sorted(pathlib.Path(SLOTS).glob("slot*"))
+    if not files:
+        raise RuntimeError(f"GV_SIM_SLOTS names {SLOTS}, which holds no slot files")
+    while True:
+        for path in files:
+            handle = path.open("a")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                handle.close()
+            return
+        time.sleep(0.2)
 
 
 def load_known():
@@ -99,29 +131,31 @@ def generate(path, case, work, handle):
         return True
     generator = "gen_ntt_case.py" if case.get("kind") == "ntt" else "gen_case.py"
     generator = ROOT / case.get("generator", f"dv/model/{generator}")
-    gen = subprocess.run([sys.executable, str(generator), str(path),
-                          str(work / "data")], stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+    with slot():
+        gen = subprocess.run([sys.executable, str(generator), str(path),
+                              str(work / "data")], stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
     return gen.returncode == 0
 
 
-def simulate(cmd, handle, timeout):
+def simulate(cmd, handle, timeout, folder=None, env=None):
     """Exit code and CPU seconds of the simulator, or None for the code after a time-out."""
     # The simulator leaves scratch files in its working folder, so it runs in the case's build folder.
-    folder = pathlib.Path(cmd[cmd.index("--build") + 1])
+    folder = pathlib.Path(folder or cmd[cmd.index("--build") + 1])
     folder.mkdir(parents=True, exist_ok=True)
-    process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=folder)
-    expired = threading.Event()
+    with slot():
+        process = subprocess.Popen(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=folder, env=env)
+        expired = threading.Event()
 
-    def expire():
-        expired.set()
-        process.kill()
+        def expire():
+            expired.set()
+            process.kill()
 
-    timer = threading.Timer(timeout, expire)
-    timer.start()
-    # wait4 rather than wait, since only it gives the CPU time of this one child
-    _, status, usage = os.wait4(process.pid, 0)
-    process.returncode = os.waitstatus_to_exitcode(status)
-    timer.cancel()
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        # wait4 rather than wait, since only it gives the CPU time of this one child
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        timer.cancel()
     return None if expired.is_set() else process.returncode, usage.ru_utime + usage.ru_stime
 
 
