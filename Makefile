@@ -13,7 +13,7 @@ NTT_F := rtl/gv_ntt.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage coverage-msm coverage-ntt pnr curves-check ntt-fields-check lint-verilator lint-slang clean
+.PHONY: all lint test test-model test-msm test-upsets test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage coverage-msm coverage-ntt pnr curves-check ntt-fields-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -49,11 +49,17 @@ $(SLANG_LINTS): lint-slang-%:
 	slang -q $(LINT_INC) -F $(LINT_F_$*) --top $*
 
 # SIMULATION
-test:
+# The parts of test are independent, so make -j runs them side by side
+test: test-model test-msm test-upsets test-ntt
+
+test-model:
 	$(PYTHON) -m pytest -q dv/model
+
+test-msm:
 	$(PYTHON) dv/run_tests.py --suite ci --jobs $(JOBS) --out $(BUILD)/tests
+
+test-upsets:
 	$(PYTHON) dv/upsets.py --trials 20 --jobs $(JOBS) --out $(BUILD)/upsets20
-	$(PYTHON) dv/run_tests.py --suite ntt --jobs $(JOBS) --out $(BUILD)/tests_ntt
 
 upsets:
 	$(PYTHON) dv/upsets.py --trials 1000 --jobs $(JOBS) --out $(BUILD)/upsets
