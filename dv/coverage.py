@@ -355,39 +355,52 @@ def report(points, waivers, threshold, missed_out):
 
 
 def select(cases, out):
-    """Prints the smallest set of builds whose cases hit every point that the selected cases hit.
+    """Prints the fewest builds, and then the fewest cases, that hit every point the selected cases hit.
 
-    Greedy set cover over the hit points of each build, weighed by the CPU
-    time of its build and runs (cpu.txt of each case).
+    Greedy set cover on the hit points, weighed by processor time (cpu.txt of
+    each case). The case that built its group's binary carries the build's
+    time, which a case of that group pays when it is the first one taken.
     """
-    groups = collections.OrderedDict()
+    hits, cpu, group_of, build = {}, {}, {}, collections.defaultdict(float)
     for path, case in cases:
-        groups.setdefault(build_key(path, case), []).append(case["name"])
-    hits, weight = {}, {}
-    for key, names in groups.items():
-        hits[key] = set()
-        weight[key] = 0.0
-        for name in names:
-            work = out / "cases" / name
-            if check_data(work / "coverage.dat"):
-                print(f"FAIL {name} has no coverage data to select from")
-                return 1
-            points, _ = load_points(work / "coverage.dat")
-            hits[key] |= {point for point, count in points.items() if count}
-            weight[key] += float((work / "cpu.txt").read_text()) if (work / "cpu.txt").exists() else 0.0
-    left = set().union(*hits.values())
-    print(f"{len(left)} points hit by the {len(cases)} cases of {len(groups)} builds")
-    chosen = []
-    while left:
-        best = max(hits, key=lambda key: len(hits[key] & left) / max(weight[key], 1.0))
-        print(f"take {' '.join(word for word in best if '=' in word) or top_of(best):50} "
-              f"{len(hits[best] & left):5d} new points, {weight[best]:6.0f} s CPU, {', '.join(groups[best])}")
-        left -= hits[best]
-        chosen.append(best)
-    for key in groups:
-        if key not in chosen:
-            print(f"leave {' '.join(word for word in key if '=' in word) or top_of(key):49} "
-                  f"{weight[key]:6.0f} s CPU, {', '.join(groups[key])}")
+        name = case["name"]
+        work = out / "cases" / name
+        if check_data(work / "coverage.dat"):
+            print(f"FAIL {name} has no coverage data to select from")
+            return 1
+        points, _ = load_points(work / "coverage.dat")
+        hits[name] = {point for point, count in points.items() if count}
+        seconds = float((work / "cpu.txt").read_text()) if (work / "cpu.txt").exists() else 0.0
+        group_of[name] = build_key(path, case)
+        if " --coverage " in (work / "run.log").read_text(errors="replace").splitlines()[0]:
+            build[group_of[name]] = seconds
+            seconds = 0.0
+        cpu[name] = seconds
+    everything = set().union(*hits.values())
+    print(f"{len(everything)} points hit by {len(cases)} cases of {len(set(group_of.values()))} builds")
+
+    def label(key):
+        return " ".join(word for word in key if "=" in word) or top_of(key)
+
+    def cover(items, points_of, cost_of):
+        left, chosen = set(everything), []
+        while left:
+            best = max(items, key=lambda item: len(points_of(item) & left) / max(cost_of(item, chosen), 1.0))
+            chosen.append(best)
+            yield best, len(points_of(best) & left), cost_of(best, chosen[:-1])
+            left -= points_of(best)
+
+    groups = sorted(set(group_of.values()))
+    members = {key: [name for name in hits if group_of[name] == key] for key in groups}
+    group_hits = {key: set().union(*(hits[name] for name in members[key])) for key in groups}
+    print("builds:")
+    for key, new, seconds in cover(groups, group_hits.get,
+                                   lambda key, _: build[key] + sum(cpu[name] for name in members[key])):
+        print(f"  {label(key):50} {new:5d} new points, {seconds:6.0f} s CPU, {len(members[key])} cases")
+    print("cases:")
+    for name, new, seconds in cover(list(hits), hits.get, lambda name, chosen: cpu[name] + (
+            build[group_of[name]] if all(group_of[other] != group_of[name] for other in chosen) else 0.0)):
+        print(f"  {name:50} {new:5d} new points, {seconds:6.0f} s CPU, {label(group_of[name])}")
     return 0
 
 
@@ -408,7 +421,7 @@ def main():
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true", help="merge and report the data of an earlier run")
     parser.add_argument("--select", action="store_true",
-                        help="print the fewest builds whose cases hit every point of an earlier run")
+                        help="print the fewest builds and cases that hit every point of an earlier run")
     args = parser.parse_args()
 
     BLOCK = args.block
