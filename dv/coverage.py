@@ -372,7 +372,8 @@ def select(cases, out):
         hits[name] = {point for point, count in points.items() if count}
         seconds = float((work / "cpu.txt").read_text()) if (work / "cpu.txt").exists() else 0.0
         group_of[name] = build_key(path, case)
-        if " --coverage " in (work / "run.log").read_text(errors="replace").splitlines()[0]:
+        log = (work / "run.log").read_text(errors="replace").splitlines()
+        if any(line.startswith(str(run_tests.SIM)) and " --coverage " in line for line in log):
             build[group_of[name]] = seconds
             seconds = 0.0
         cpu[name] = seconds
