@@ -13,7 +13,7 @@ NTT_F := rtl/gv_ntt.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test test-model test-msm test-upsets test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage coverage-msm coverage-ntt pnr curves-check ntt-fields-check lint-verilator lint-slang clean
+.PHONY: all lint test test-model test-msm test-upsets test-ntt sweep sweep-ntt rate-ntt upsets elab elab-ntt lint-ntt formal mutants coverage coverage-msm coverage-ntt coverage-msm-all pnr curves-check ntt-fields-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -92,10 +92,15 @@ NTT_COV_SUITE := $(if $(shell grep -l '"ntt-cov"' dv/tests/cases/*.json),ntt-cov
 coverage: coverage-msm coverage-ntt
 
 coverage-msm:
-	$(PYTHON) dv/coverage.py --block msm --suite ci --out $(BUILD)/coverage --jobs $(JOBS)
+	$(PYTHON) dv/coverage.py --block msm --suite cov --out $(BUILD)/coverage --jobs $(JOBS)
 
 coverage-ntt:
 	$(PYTHON) dv/coverage.py --block ntt --suite $(NTT_COV_SUITE) --out $(BUILD)/coverage_ntt --jobs $(JOBS)
+
+# Every ci case under coverage, and the fewest builds that reach all it reached
+coverage-msm-all:
+	$(PYTHON) dv/coverage.py --block msm --suite ci --out $(BUILD)/coverage_all --jobs $(JOBS)
+	$(PYTHON) dv/coverage.py --block msm --suite ci --out $(BUILD)/coverage_all --select
 
 # MUTATION CHECK
 mutants:

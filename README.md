@@ -33,45 +33,110 @@ The test command, which `.ci/run` runs, is:
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs the Python packages galois and pytest in `build/venv` and
-runs the parts of the command with that interpreter, one make call each.
-Lint and elab run first. Test, coverage, mutants and formal are bound by
-processor time, so they then run side by side, and the log of each is
-printed when all four have ended, with the time of each part. A run
-outside `.ci/run` needs the same packages, or
+`.ci/run` installs the Python packages galois and pytest in `build/venv`
+and runs the parts of the command with that interpreter, one make call
+each. A run outside `.ci/run` needs the same packages, or
 `make PYTHON=build/venv/bin/python` after a first CI run. Cases listed in
 `dv/tests/known_issues.txt` still run and are reported, but do not fail the
 suite. The list is empty.
 
-We timed `.ci/run` on clean clones on this machine's eight cores with
-nothing else running. The first run had the parts one after another (the
-proofs beside them) and Verilator's C++ at its default -Os. The second is
-the command as it stands, with its four long parts side by side and the
-C++ at -O1.
+Lint and elab run first, with one job per core. Test, coverage, mutants
+and formal then start side by side, and each runs its own pieces in
+parallel through `make -j` (test and coverage are split into one target per
+block). All of them draw on one pool of slots, one per core, in
+`build/slots`: every case generation, simulation and coverage build holds a
+slot while it runs, so the parts together keep to one of them per core,
+and a long case is not slowed by the others. The proofs
+do not take slots themselves, so their part holds a quarter of the slots
+(at least one) for as long as it runs and runs that many proof tasks at a
+time. Within each part the costliest pieces start first. `.ci/run` prints
+the wall time of each part, the processor time of the whole run (the user
+and system time of every process it started, from the shell's `times`),
+and fails when any part fails.
 
-| part | parts in turn, -Os | parts side by side, -O1 |
+The command has to pass within the 120 minutes at which CI stops, on two
+cores as well as on eight. We plan it at about 110 minutes of processor
+time in all, with gv_ntt's coverage, mutants, further proofs and upset
+slice in it:
+
+| part | plan, CPU minutes | what it runs |
 | --- | --- | --- |
-| lint | 29 s | 29 s |
-| elab | 8 s | 7 s |
-| test | 797 s | 1,543 s |
-| coverage | 1,491 s | 2,098 s |
-| mutants | 224 s | 764 s |
-| formal | 723 s, beside the others | 1,384 s |
-| whole command | 43 minutes | 36 minutes, 260 minutes of processor time |
+| test | 50 | both blocks' cases, the model's self-tests and the upset slices |
+| coverage | 30 | gv_msm on the `cov` cases, gv_ntt on the `ntt-cov` cases |
+| mutants | 15 | one case per planted fault |
+| formal | 15 | the proofs, split so that no task is much longer than the others |
 
-Both miss the half-hour aim, and a machine with two cores would need more
-than the 120 minutes that CI allows (see the known issues of gv_msm). The
-first run failed in formal, where two proof tasks of one file shared a
-status database, and it now gives each task its own folder.
+The command is to be timed on its final commit, once on the idle eight
+cores and once held to two
+(`taskset -c 0,1 bash .ci/run`, so that `nproc` gives 2):
+
+| run | whole command | processor time | lint and elab | test | coverage | mutants | formal |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| eight cores | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured |
+| two cores | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured |
+
+Before this plan the four long parts ran side by side with one job per
+core each. That command took 36 minutes on the idle eight cores and 260
+minutes of processor time, so it could not have passed on two cores. In a
+run of it on a clean clone of commit 956533c, on the eight cores shared
+with other work, the 139 `ci` cases took 1,690 s of processor time
+(`make test`, the runner's total), of which the simulator's compiles are
+some 110 s (see `tools/README.rst`). Cases are therefore not grouped
+under shared compiles. In the same run the 20-trial upset slice took 568 s
+(a clean trial and 20 trials of about 27 s each, read from the processor
+time of its process) and the 72 `ntt` cases 559 s (the runner's total).
+
+No case has moved out of CI, because none of them runs for minutes of
+processor time. The longest `ci` case (timeout_long_drain) took 80 s, the
+longest `ntt` case (ntt_rate_batch_inverse) 62 s, and a top-level coverage
+build with its first case from 104 s to 223 s. On two
+cores the length of the run is therefore set by its total processor time,
+and no single case sets it.
+
+Coverage of gv_msm is measured on the cases that carry the suite `cov`
+(`make coverage-msm`). We chose them from three runs of `dv/coverage.py`
+on this commit's RTL that together took every `ci` case (the run that
+`make coverage-msm-all` makes in one go), by greedy set cover on the points of `rtl/` that each case
+hit, weighed by the case's processor time and, for the first case taken
+from a build, by that of the build. The 27 cases below, in 9 of the 27
+builds, hit every one of the 1,771 points that the 139 cases hit together.
+Both give 96.6 percent of the lines (835 of 864), 97.8 percent of the
+branches (931 of 952) and 5 of 5 cover points, so the figures of
+`make coverage-msm` are those of the whole suite. Every other case, and
+every parameter set that coverage leaves out (BLS12-381 among them), keeps
+running in `make test` in the simulator, with all its checks.
+
+| build | cases under coverage |
+| --- | --- |
+| `tb_gv_msm`, TOY64, 8-bit windows, batches of 16 | 15 of its 95 cases |
+| `tb_gv_msm`, TOY64, 8-bit windows, batches of 64 | adder_output_stall |
+| `tb_gv_msm`, TOY64, 8-bit windows, a 24-deep store | store_full_small |
+| `tb_gv_msm`, TOY64, 3-bit windows, batches of 4 | sweep_toy64_w3_b4 |
+| `tb_gv_msm`, TOY64, 16-bit windows, batches of 256 | sweep_toy64_w16_b256 |
+| `tb_gv_msm`, TOY128, 13-bit windows, batches of 16 | sweep_toy128_w13_b16 |
+| `tb_gv_msm_regs`, TOY64 | 5 of its 6 cases |
+| `tb_gv_finv`, TOY64, batches of 16 | unit_finv_toy64_b16 |
+| `tb_gv_finv`, TOY64, batches of 256 | unit_finv_toy64_b256 |
+
+A build costs far more than most of its cases, so the selection takes few
+builds. It holds only for the RTL and cases it was made on. `make coverage-msm-all`
+runs the whole `ci` suite under coverage, outside CI, and prints the
+selection again, and the `cov` tags must follow it when the RTL or the
+cases change.
+
+gv_ntt's coverage (`make coverage-ntt`) runs the cases of the suite
+`ntt-cov`, or the whole `ntt` suite while no case carries that suite, and
+reports on `rtl/ntt` and the `rtl/lib` files of the gv_ntt build, with its
+own exclusions in `dv/coverage_waivers_ntt.txt` and a breakdown by unit.
 
 Each check of the test command covers the two blocks as follows.
 
 | check | gv_msm | gv_ntt |
 | --- | --- | --- |
 | `make lint` | Verilator and slang on the full-size build and on the 96-bit layout build, and the check of the generated curve table | Verilator and slang on the default build and on the 64-bit layout build, and the check of the generated field table (`make lint-ntt`) |
-| `make test` | the model's self-tests, every case of the `ci` suite in `dv/tests/cases` and a 20-trial slice of the upset campaign | the model's self-tests and every case of the `ntt` suite (`make test-ntt` runs the suite alone) |
+| `make test` | the model's self-tests (`make test-model`), every case of the `ci` suite in `dv/tests/cases` (`make test-msm`) and a 20-trial slice of the upset campaign (`make test-upsets`) | the model's self-tests and every case of the `ntt` suite (`make test-ntt` runs the suite alone) |
 | `make elab` | the synthesis lint of both builds, failing on any warning | the same for both builds (`make elab-ntt`) |
-| `make coverage` | every `ci` case again under Verilator | not run, since no NTT case is in the `ci` suite |
+| `make coverage` | the `cov` cases again under Verilator (`make coverage-msm`), reported on `rtl/` outside `rtl/ntt` | the `ntt-cov` cases, or the `ntt` suite while none is tagged, under Verilator (`make coverage-ntt`), reported on `rtl/ntt` and the `rtl/lib` files of its build |
 | `make formal` | the scheduler's bounded and progress proofs, the SEC-DED decoder's check at depth 4 from an unconstrained register state and their simulation twins | bounded proofs of the core's reorder buffer and of the tile transposer at small sizes, and their simulation twins |
 | `make mutants` | 30 planted faults | none |
 
@@ -79,6 +144,7 @@ Other targets run outside the per-landing check:
 
 | target | what it does |
 | --- | --- |
+| `make coverage-msm-all` | gv_msm's coverage on every `ci` case, and the fewest builds and cases that reach all it reaches |
 | `make sweep` | gv_msm's parameter sweep cases (field widths, windows, batches) |
 | `make upsets` | gv_msm's full campaign of 1,000 single-bit upsets, sharded on every core |
 | `make synth`, `make synth-f96` | synthesis and timing of gv_msm's full-size and layout build |
@@ -206,7 +272,8 @@ calls it. It ran once for this release (see Measured results).
 
 ### Checks of the release
 
-`make coverage` runs every `ci` case again under Verilator and fails under
+`make coverage-msm` runs the `cov` cases again under Verilator (see
+Building and testing) and fails under
 90 percent of the lines or of the branches of `rtl/`, on a cover point that
 is never reached, and on a case that fails to build or run or leaves no
 readable coverage data. Each exclusion is in `dv/coverage_waivers.txt` with
@@ -340,12 +407,11 @@ Targets and sign-off checks that are missed:
   with a result ended in a correct sum, and the 3 without one (a wall-clock
   limit on the loaded machine) ended retried and correct when run again.
 - The test command aims at half an hour on eight cores and took 36 minutes
-  on this machine's idle cores, with gv_ntt's tests and proofs included
-  (see Building and testing). Coverage is the longest part, because each of
-  the 27 parameter sets of the `ci` cases needs a Verilator build of its
-  own, of five to ten minutes of compile. The command used 260 minutes of
-  processor time, so on two cores it would pass the 120 minutes at which CI
-  stops.
+  on this machine's idle cores, with 260 minutes of processor time, so on
+  two cores it would have passed the 120 minutes at which CI stops. Its
+  parts now share one slot per core and coverage runs on fewer builds (see
+  Building and testing), and the command has not yet been timed in that
+  form.
 
 Weak points of the fault handling:
 
@@ -567,8 +633,8 @@ These items are open for gv_ntt. Missed targets and checks come first.
   source, by reading the RTL.
 - No layout of gv_ntt has been run, neither of the layout build nor unit by
   unit, and no netlist of it has been checked for equivalence or simulated.
-- `make coverage` does not run on gv_ntt, so its line, branch and cover
-  point figures do not exist.
+- `make coverage-ntt` has not been run to its end, so gv_ntt's line,
+  branch and cover point figures do not exist.
 - `make formal` proves only the core's reorder buffer and the tile
   transposer, both bounded at small sizes.
 - `make mutants` plants no fault in gv_ntt.
