@@ -119,7 +119,10 @@ running in `make test` in the simulator, with all its checks.
 | `tb_gv_finv`, TOY64, batches of 256 | unit_finv_toy64_b256 |
 
 A build costs far more than most of its cases, so the selection takes few
-builds. It holds only for the RTL and cases it was made on. `make coverage-msm-all`
+builds. `make coverage-msm` then passed on these 27 cases with the figures
+above, in 1,295 s of processor time (703 s on two slots, on the loaded
+machine), where the whole suite took about 3,900 s in the three runs. The
+selection holds only for the RTL and cases it was made on. `make coverage-msm-all`
 runs the whole `ci` suite under coverage, outside CI, and prints the
 selection again, and the `cov` tags must follow it when the RTL or the
 cases change.
