@@ -13,7 +13,7 @@ NTT_F := rtl/gv_ntt.f
 LINT_INC := -Irtl/include
 TOP_BUILDS := gv_msm gv_msm_f96
 
-.PHONY: all lint test test-ntt sweep sweep-ntt rate-ntt upsets upsets-ntt elab elab-ntt lint-ntt formal mutants coverage coverage-msm coverage-ntt pnr curves-check ntt-fields-check lint-verilator lint-slang clean
+.PHONY: all lint test test-model test-msm test-upsets test-upsets-ntt test-ntt sweep sweep-ntt rate-ntt upsets upsets-ntt elab elab-ntt lint-ntt formal mutants coverage coverage-msm coverage-ntt coverage-msm-all pnr curves-check ntt-fields-check lint-verilator lint-slang clean
 
 all: lint test elab
 
@@ -49,12 +49,20 @@ $(SLANG_LINTS): lint-slang-%:
 	slang -q $(LINT_INC) -F $(LINT_F_$*) --top $*
 
 # SIMULATION
-test:
+# The parts of test are independent, so make -j runs them side by side
+test: test-model test-msm test-upsets test-upsets-ntt test-ntt
+
+test-model:
 	$(PYTHON) -m pytest -q dv/model
+
+test-msm:
 	$(PYTHON) dv/run_tests.py --suite ci --jobs $(JOBS) --out $(BUILD)/tests
+
+test-upsets:
 	$(PYTHON) dv/upsets.py --trials 20 --jobs $(JOBS) --out $(BUILD)/upsets20
+
+test-upsets-ntt:
 	$(PYTHON) dv/upsets.py --plan ntt --trials 20 --jobs $(JOBS) --out $(BUILD)/upsets_ntt20
-	$(PYTHON) dv/run_tests.py --suite ntt --jobs $(JOBS) --out $(BUILD)/tests_ntt
 
 upsets:
 	$(PYTHON) dv/upsets.py --trials 1000 --jobs $(JOBS) --out $(BUILD)/upsets
@@ -90,10 +98,15 @@ NTT_COV_SUITE := $(if $(shell grep -l '"ntt-cov"' dv/tests/cases/*.json),ntt-cov
 coverage: coverage-msm coverage-ntt
 
 coverage-msm:
-	$(PYTHON) dv/coverage.py --block msm --suite ci --out $(BUILD)/coverage --jobs $(JOBS)
+	$(PYTHON) dv/coverage.py --block msm --suite cov --out $(BUILD)/coverage --jobs $(JOBS)
 
 coverage-ntt:
 	$(PYTHON) dv/coverage.py --block ntt --suite $(NTT_COV_SUITE) --out $(BUILD)/coverage_ntt --jobs $(JOBS)
+
+# Every ci case under coverage, and the fewest builds that reach all it reached
+coverage-msm-all:
+	$(PYTHON) dv/coverage.py --block msm --suite ci --out $(BUILD)/coverage_all --jobs $(JOBS)
+	$(PYTHON) dv/coverage.py --block msm --suite ci --out $(BUILD)/coverage_all --select
 
 # MUTATION CHECK
 mutants:
