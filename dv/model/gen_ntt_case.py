@@ -57,7 +57,9 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
                                         NTH write or product (the word NTH of a table), in the
                                         unit ADDR (stage from the top, copy, bank or region), 4 write
                                         PASS_TIMEOUT with VALUE, 5 clear CTRL.ENABLE and set it
-                                        again NTH cycles after the engine is idle; EVENT 0
+                                        again NTH cycles after the engine is idle, 6 hold the
+                                        checksum unit's idle report low until the host's NTH
+                                        clear of STATUS.PFAULT; EVENT 0
                                         the job's descriptor read, 1 the first read of its attempt
                                         PASS, 2 the last write response of that attempt, 3 the
                                         release of reset PASS; DELAY cycles after it
@@ -93,7 +95,8 @@ REASON = {"NONE": 0, "BUS_ERROR": 1, "RANGE": 2, "CHECKSUM": 3, "SCALE": 4, "ECC
           "DESC_OVERLAP": 11, "DESC_SHIFT": 12, "DESC_RSVD": 13, "TABLE": 14}
 PASS_CODE = {"single": 0, "A": 1, "B": 2, "C": 3, "D": 4, "E": 5}
 RESP = {"EXOKAY": 1, "SLVERR": 2, "DECERR": 3}
-ACTIONS = {"abort": 0, "reset": 1, "corrupt": 2, "upset": 3, "timeout": 4, "disable": 5}
+ACTIONS = {"abort": 0, "reset": 1, "corrupt": 2, "upset": 3, "timeout": 4, "disable": 5,
+           "hang": 6}
 EVENTS = {"desc": 0, "read": 1, "written": 2, "reset": 3}
 WAITS = {"desc": 0, "record": 1}
 RECORD_FIELDS = ["status", "index", "tag_lo", "tag_hi", "retries", "passes"]

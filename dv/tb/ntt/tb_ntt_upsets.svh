@@ -433,3 +433,43 @@
         end
     end
   end
+
+  // HUNG UNIT
+  // An act line of kind ACT_HANG holds the checksum unit's idle report low from its trigger
+  // until the host's NTH write that clears STATUS.PFAULT, so that a flush cannot end.
+  localparam int ACT_HANG = 6;
+
+`ifdef GV_NTT_UPSETS
+  task automatic hang_unit(input int i);
+    int clears = 0;
+    $display("NOTE cycle %0d: checksum unit hung until PFAULT is cleared %0d times", cycle,
+             actions[i].nth);
+    force u_harness.dut.check_idle = 1'b0;
+    while (clears < actions[i].nth && rst_n) begin
+      @(negedge clk);
+      if (pfault_clear_seen()) begin
+        clears++;
+        @(posedge clk);
+      end
+    end
+    release u_harness.dut.check_idle;
+    $display("NOTE cycle %0d: checksum unit released", cycle);
+  endtask
+`endif
+
+  initial begin : hang_engine
+    forever begin
+      @(negedge clk);
+      if (!rst_n) continue;
+      foreach (actions[i])
+        if (actions[i].kind == ACT_HANG && actions[i].armed && !actions[i].done &&
+            actions[i].due <= cycle) begin
+          actions[i].done = 1'b1;
+`ifdef GV_NTT_UPSETS
+          hang_unit(i);
+`else
+          mismatch("a hung unit needs a build with GV_NTT_UPSETS");
+`endif
+        end
+    end
+  end
