@@ -23,6 +23,9 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
   rtimeout SEQ WAIT ATONCE              the descriptor fetch (WAIT 0) or the record write (WAIT 1)
                                         of job SEQ times out once; the host clears RTIMEOUT at once
                                         (ATONCE 1) or after the transfer has ended
+  pfault SEQ                            a table fault outside a job comes while the descriptor of
+                                        job SEQ is fetched; it is dropped and fetched again once
+                                        the host clears PFAULT
   timeout VALUE                         PASS_TIMEOUT written before every phase
   rings DRING CRING                     ring bases of the phases that follow
   scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before every phase
@@ -268,6 +271,8 @@ class Case:
         if "rtimeout" in job:
             wait = job["rtimeout"]
             self.emit("rtimeout", seq, WAITS[wait["wait"]], int(wait.get("clear") == "at_once"))
+        if job.get("pfault_in_fetch"):
+            self.emit("pfault", seq)
 
         if not noaccess:
             self.emit("region", seq, 0, f"{src:x}", f"{src + count * ELEM_BYTES - 1:x}")

@@ -367,9 +367,12 @@ module tb_gv_ntt;
   int rt_wait[int];  // job whose fetch or record write is expected to time out, by wait kind
   bit rt_at_once[int];  // the host clears RTIMEOUT while the transfer still waits
   bit rt_seen[int];
+  bit pf_fetch[int];  // job whose descriptor fetch meets a table fault outside a job
+  bit pf_seen[int];
   bit refetch_allowed = 1'b0;  // a dropped descriptor fetch may be followed by its repeat
   bit desc_ar_waiting = 1'b0, record_aw_waiting = 1'b0, record_burst_open = 1'b0;
   longint unsigned wait_progress = 0;  // last progress of a descriptor fetch or record write
+  longint unsigned wait_answer = 0;  // its last read beat or its write response
   longint unsigned irq_rise = 0;
   longint unsigned timeout_written = 0;  // cycle of a PASS_TIMEOUT write by an action in this phase
   int unsigned timeout_action_value = 0;
@@ -398,7 +401,10 @@ module tb_gv_ntt;
         desc_ar_waiting = 1'b0;
         wait_progress   = cycle;
       end
-      if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rid == 0) wait_progress = cycle;
+      if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rid == 0) begin
+        if (u_harness.m_rlast) wait_answer = cycle;
+        else wait_progress = cycle;
+      end
       if (u_harness.m_awvalid && u_harness.m_awid == 0 && !record_aw_waiting) begin
         record_aw_waiting = 1'b1;
         wait_progress = cycle;
@@ -412,7 +418,7 @@ module tb_gv_ntt;
         wait_progress = cycle;
         if (u_harness.m_wlast) record_burst_open = 1'b0;
       end
-      if (u_harness.m_bvalid && u_harness.m_bready && u_harness.m_bid == 0) wait_progress = cycle;
+      if (u_harness.m_bvalid && u_harness.m_bready && u_harness.m_bid == 0) wait_answer = cycle;
 
       // READ REQUESTS
       if (u_harness.m_arvalid && u_harness.m_arready) array_reads++;
@@ -793,6 +799,8 @@ module tb_gv_ntt;
     longint unsigned late = irq_rise - wait_progress;
     longint unsigned limit = pass_timeout_now();
     logic [AXI_DATA_BITS-1:0] beat;
+    // A late answer can come before the flag is set, and the transfer has then ended.
+    bit answered = wait_answer > wait_progress && wait_answer <= irq_rise;
 
     $display("NOTE cycle %0d: RTIMEOUT with job %0d at the head, interrupt %0d cycles after the last progress of the wait",
              cycle, seq, late);
@@ -802,6 +810,16 @@ module tb_gv_ntt;
       return;
     end
     rt_seen[seq] = 1'b1;
+    want_head = head;
+    if (rt_wait[seq] == WAIT_RECORD && !werr_lo.exists(seq))
+      want_head = (head + 1) & ((1 << ring_log2) - 1);
+    if (answered) begin
+      $display("NOTE cycle %0d: job %0d answered %0d cycles after the last progress, before the interrupt",
+               cycle, seq, wait_answer - wait_progress);
+      if (wait_answer - wait_progress <= limit + 1)
+        mismatch($sformatf("job %0d: RTIMEOUT for an answer %0d cycles after the last progress, PASS_TIMEOUT is %0d",
+                           seq, wait_answer - wait_progress, limit));
+    end
     // A PASS_TIMEOUT written below the running count fires at once, within the register write.
     if (timeout_written > wait_progress && timeout_written - wait_progress >= limit) begin
       if (irq_rise < timeout_written || irq_rise > timeout_written + 16)
@@ -812,13 +830,13 @@ module tb_gv_ntt;
                          seq, late, limit));
     reg_read("STATUS", value);
     if ((value & header("STATUS_RTIMEOUT")) == 0 || (value & header("STATUS_HALTED")) == 0 ||
-        (value & header("STATUS_BUSY")) == 0)
-      mismatch($sformatf("job %0d: STATUS %h after the time-out, expected RTIMEOUT, HALTED and BUSY",
-                         seq, value));
+        ((value & header("STATUS_BUSY")) != 0) == answered)
+      mismatch($sformatf("job %0d: STATUS %h after the time-out, expected RTIMEOUT, HALTED and %s",
+                         seq, value, answered ? "no BUSY" : "BUSY"));
     reg_read("RING_HEAD", new_head);
-    if (new_head != head)
+    if (new_head != (answered ? want_head : head))
       mismatch($sformatf("job %0d: RING_HEAD %0d at the time-out, expected %0d", seq, new_head,
-                         head));
+                         answered ? want_head : head));
     if (rt_wait[seq] == WAIT_DESC) refetch_allowed = 1'b1;
 
     if (rt_at_once[seq]) begin
@@ -829,7 +847,7 @@ module tb_gv_ntt;
       if ((value & header("STATUS_RTIMEOUT")) != 0 ||
           ((value & header("STATUS_HALTED")) != 0) != ((value & halting) != 0))
         mismatch($sformatf("job %0d: STATUS %h after RTIMEOUT was cleared", seq, value));
-      if ((value & header("STATUS_BUSY")) == 0)
+      if ((value & header("STATUS_BUSY")) == 0 && !answered)
         mismatch($sformatf("job %0d: STATUS %h, the transfer should still wait", seq, value));
       return;
     end
@@ -845,9 +863,6 @@ module tb_gv_ntt;
                          seq, value));
     reads_before = array_reads;
     repeat (HALT_HOLD) @(posedge clk);
-    want_head = head;
-    if (rt_wait[seq] == WAIT_RECORD && !werr_lo.exists(seq))
-      want_head = (head + 1) & ((1 << ring_log2) - 1);
     reg_read("RING_HEAD", new_head);
     if (new_head != want_head)
       mismatch($sformatf("job %0d: RING_HEAD %0d while halted by RTIMEOUT, expected %0d", seq,
@@ -869,6 +884,67 @@ module tb_gv_ntt;
     if ((value & header("STATUS_RTIMEOUT")) != 0 ||
         ((value & header("STATUS_HALTED")) != 0) != ((value & halting) != 0))
       mismatch($sformatf("job %0d: STATUS %h after RTIMEOUT was cleared", seq, value));
+  endtask
+
+  // A table fault outside a job while a descriptor is fetched sets PFAULT at once. The fetch
+  // ends, the descriptor is dropped with no record, and the host clears PFAULT to have it fetched
+  // again.
+  task automatic pfault_fetch_check(input int unsigned head, input int unsigned irq_bits);
+    int seq = job_of_slot[head];
+    int unsigned value, new_head, count, count_after;
+    int reads_before;
+    logic [AXI_DATA_BITS-1:0] beat;
+
+    pf_seen[seq] = 1'b1;
+    $display("NOTE cycle %0d: PFAULT with no record while job %0d is fetched", cycle, seq);
+    if ((irq_bits & ~header("IRQ_PFAULT")) != 0)
+      mismatch($sformatf("job %0d: IRQ_STATUS %h at a table fault outside a job", seq, irq_bits));
+    if (current_seq != seq)
+      mismatch($sformatf("job %0d: PFAULT outside a job before its descriptor fetch", seq));
+    reg_read("STATUS", value);
+    reg_read("CNT_PFAULT", count);
+    if ((value & header("STATUS_PFAULT")) == 0 || (value & header("STATUS_HALTED")) == 0 ||
+        (value & header("STATUS_BUSY")) == 0)
+      mismatch($sformatf("job %0d: STATUS %h at a table fault during its fetch, expected PFAULT, HALTED and BUSY",
+                         seq, value));
+    if (count == 0)
+      mismatch($sformatf("job %0d: CNT_PFAULT 0 at a table fault during its fetch", seq));
+
+    // FETCH ENDS, DESCRIPTOR DROPPED
+    do begin
+      repeat (64) @(posedge clk);
+      reg_read("STATUS", value);
+    end while ((value & header("STATUS_BUSY")) != 0);
+    $display("NOTE cycle %0d: job %0d fetch ended, STATUS %h", cycle, seq, value);
+    current_seq = -1;
+    reads_before = array_reads;
+    repeat (HALT_HOLD) @(posedge clk);
+    reg_read("STATUS", value);
+    reg_read("RING_HEAD", new_head);
+    reg_read("CNT_PFAULT", count_after);
+    if ((value & header("STATUS_PFAULT")) == 0 || (value & header("STATUS_HALTED")) == 0 ||
+        (value & header("STATUS_BUSY")) != 0)
+      mismatch($sformatf("job %0d: STATUS %h after the dropped fetch, expected PFAULT and HALTED",
+                         seq, value));
+    if (new_head != head)
+      mismatch($sformatf("job %0d: RING_HEAD %0d after the dropped fetch, expected %0d", seq,
+                         new_head, head));
+    if (count_after != count)
+      mismatch($sformatf("job %0d: CNT_PFAULT %0d after the dropped fetch, %0d at the fault", seq,
+                         count_after, count));
+    if (array_reads != reads_before)
+      mismatch($sformatf("job %0d: %0d reads while halted by PFAULT", seq,
+                         array_reads - reads_before));
+    for (int i = 0; i < REC_SLOT / BEAT_BYTES; i++) begin
+      beat = u_harness.u_mem.read_beat(cring_base + head * REC_SLOT + i * BEAT_BYTES);
+      if (beat != 0) mismatch($sformatf("job %0d: record written after a dropped fetch", seq));
+    end
+
+    reg_write("STATUS", header("STATUS_PFAULT"));
+    reg_read("STATUS", value);
+    $display("NOTE cycle %0d: job %0d PFAULT cleared, STATUS %h", cycle, seq, value);
+    if ((value & (header("STATUS_PFAULT") | header("STATUS_HALTED"))) != 0)
+      mismatch($sformatf("STATUS %h after PFAULT was cleared", value));
   endtask
 
   task automatic take_action(input int i);
@@ -983,6 +1059,12 @@ module tb_gv_ntt;
       if ((irq_bits & rtimeout_irq()) != 0) begin
         reg_write("IRQ_STATUS", rtimeout_irq());
         rtimeout_check(head);
+        continue;
+      end
+      if ((irq_bits & header("IRQ_PFAULT")) != 0 && job_of_slot.exists(head) &&
+          pf_fetch.exists(job_of_slot[head]) && !pf_seen.exists(job_of_slot[head])) begin
+        reg_write("IRQ_STATUS", header("IRQ_PFAULT"));
+        pfault_fetch_check(head, irq_bits);
         continue;
       end
       if (irq_bits != 0) reg_write("IRQ_STATUS", irq_bits);
@@ -1135,6 +1217,10 @@ module tb_gv_ntt;
           code = $fscanf(fd, "%d %d %d", seq, n0, n1);
           rt_wait[seq] = n0;
           rt_at_once[seq] = n1 != 0;
+        end
+        "pfault": begin
+          code = $fscanf(fd, "%d", seq);
+          pf_fetch[seq] = 1'b1;
         end
         "wstall": begin
           code = $fscanf(fd, "%h %d", a0, a1);
@@ -1300,6 +1386,13 @@ module tb_gv_ntt;
             if (!rt_seen.exists(s))
               mismatch($sformatf("job %0d (%s): no RTIMEOUT", s, job_name[s]));
             if (rt_wait[s] == WAIT_DESC && (!desc_fetches.exists(s) || desc_fetches[s] != 2))
+              mismatch($sformatf("job %0d (%s): descriptor fetched %0d times, expected twice", s,
+                                 job_name[s], desc_fetches.exists(s) ? desc_fetches[s] : 0));
+          end
+          foreach (pf_fetch[s]) begin
+            if (!pf_seen.exists(s))
+              mismatch($sformatf("job %0d (%s): no PFAULT during its fetch", s, job_name[s]));
+            if (!desc_fetches.exists(s) || desc_fetches[s] != 2)
               mismatch($sformatf("job %0d (%s): descriptor fetched %0d times, expected twice", s,
                                  job_name[s], desc_fetches.exists(s) ? desc_fetches[s] : 0));
           end
