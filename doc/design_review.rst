@@ -443,7 +443,9 @@ results.
        written at or below a running count fires within three cycles of
        the write.
      - ntt_rtimeout_written (PASS_TIMEOUT lowered from 2^20 to 65,536 at
-       wait cycle 100,000). No case yet writes the value from 0.
+       wait cycle 100,000), ntt_rtimeout_written_from_off and
+       ntt_nr13_timeout_from_zero (written from 0 during a held fetch and
+       a held record write)
    * - NR14
      - A scrubbed uncorrectable word in a valid factor table while
        STATUS.PFAULT is held after a persistent build fault. One sentence
@@ -453,8 +455,9 @@ results.
      - No build runs during the hold, so builds add nothing to
        CNT_TABLE_MISS or CNT_ECC_UNCORR. The scrubber still counts the
        uncorrectable words that it finds.
-     - No case yet (a persistent build fault with the scrubber on and a
-       two-bit upset during the hold).
+     - ntt_nr14_hold_scrub_count (every w table build disagrees after a
+       good job, and the scrubber finds a two-bit stage twiddle upset
+       during the hold)
    * - NR15
      - A pass fails its checksum, the rebuild before the retry meets a w
        table whose two copies always disagree, and the record's write
@@ -467,8 +470,9 @@ results.
        PERM_FAULT, whatever the reason, until the host clears
        STATUS.PFAULT. A table fault already stopped setup until the clear,
        and the hold now covers the record write of every PERM_FAULT job.
-     - No case yet (an always-disagreeing w table build in the rebuild
-       before a retry, with the record's write response held).
+     - ntt_nr15_hold_late_record (a checksum failure, then a w table
+       build that always disagrees before the retry, with the record's
+       write response held past PASS_TIMEOUT; CNT_PFAULT ends at 1)
    * - NR16
      - With the scrubber on, the read data of a descriptor fetch is held
        50,000 cycles, the scrubber finds an uncorrectable stage twiddle
@@ -482,8 +486,9 @@ results.
        STATUS.PFAULT at once with no record, and a descriptor fetched or
        checked meanwhile is dropped and fetched again once the ring
        resumes.
-     - No case yet (a scrub upset on a stage twiddle word and an
-       always-disagreeing build while the fetch is held).
+     - ntt_nr16_fetch_table_fault (the scrubber on, every w table build
+       disagreeing, the descriptor's read data held 50,000 cycles; the
+       descriptor is dropped and fetched again after the clear)
    * - NR17
      - The record's write response comes PASS_TIMEOUT + 1 cycles after its
        last W beat. The time-out could fire up to three cycles after the
@@ -493,8 +498,9 @@ results.
      - The wait times out when PASS_TIMEOUT + 1 cycles in a row pass
        without a handshake of its transfer. An answer in those cycles ends
        the wait, and a later one is late, also before the flag reads set.
-     - No case yet (a write response held for an exact number of cycles
-       after the last W beat).
+     - ntt_nr17_record_answer_in_time (the response at PASS_TIMEOUT + 1
+       cycles, no time-out) and ntt_nr17_record_answer_late (at
+       PASS_TIMEOUT + 1 and then PASS_TIMEOUT + 2 cycles)
    * - NR18
      - Paragraphs that the new rules left standing still said that setup
        rebuilds the tables whenever they are invalid during the hold, that
