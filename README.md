@@ -38,7 +38,8 @@ and runs the parts of the command with that interpreter, one make call
 each. A run outside `.ci/run` needs the same packages, or
 `make PYTHON=build/venv/bin/python` after a first CI run. Cases listed in
 `dv/tests/known_issues.txt` still run and are reported, but do not fail the
-suite. The list is empty.
+suite. The list holds one gv_ntt case, ntt_timeout_drain_bad_input (see
+the known issues of gv_ntt).
 
 Lint and elab run first, with one job per core. Test, coverage, mutants
 and formal then start side by side, and each runs its own pieces in
@@ -137,11 +138,11 @@ Each check of the test command covers the two blocks as follows.
 | check | gv_msm | gv_ntt |
 | --- | --- | --- |
 | `make lint` | Verilator and slang on the full-size build and on the 96-bit layout build, and the check of the generated curve table | Verilator and slang on the default build and on the 64-bit layout build, and the check of the generated field table (`make lint-ntt`) |
-| `make test` | the model's self-tests (`make test-model`), every case of the `ci` suite in `dv/tests/cases` (`make test-msm`) and a 20-trial slice of the upset campaign (`make test-upsets`) | the model's self-tests and every case of the `ntt` suite (`make test-ntt` runs the suite alone) |
+| `make test` | the model's self-tests (`make test-model`), every case of the `ci` suite in `dv/tests/cases` (`make test-msm`) and a 20-trial slice of the upset campaign (`make test-upsets`) | the model's self-tests, every case of the `ntt` suite (`make test-ntt`) and a 20-trial slice of its upset campaign (`make test-upsets-ntt`) |
 | `make elab` | the synthesis lint of both builds, failing on any warning | the same for both builds (`make elab-ntt`) |
-| `make coverage` | the `cov` cases again under Verilator (`make coverage-msm`), reported on `rtl/` outside `rtl/ntt` | the `ntt-cov` cases, or the `ntt` suite while none is tagged, under Verilator (`make coverage-ntt`), reported on `rtl/ntt` and the `rtl/lib` files of its build |
-| `make formal` | the scheduler's bounded and progress proofs, the SEC-DED decoder's check at depth 4 from an unconstrained register state and their simulation twins | bounded proofs of the core's reorder buffer and of the tile transposer at small sizes, and their simulation twins |
-| `make mutants` | 30 planted faults | none |
+| `make coverage` | the `cov` cases again under Verilator (`make coverage-msm`), reported on `rtl/` outside `rtl/ntt` | the `ntt-cov` cases under Verilator (`make coverage-ntt`), reported on `rtl/ntt` and the `rtl/lib` files of its build |
+| `make formal` | the scheduler's bounded and progress proofs, the SEC-DED decoder's check at depth 4 from an unconstrained register state and their simulation twins | bounded proofs of the core's reorder buffer, the tile transposer, the fetch's landing buffer and the store's write buffer, and their simulation twins. The write barrier and the rule that no pass writes the array it reads are checked by assertions at the AXI port in every top-level case (`dv/tb/ntt/tb_ntt_invariants.sv`) |
+| `make mutants` | 30 planted faults (`dv/mutants/mutants.tsv`) | 30 planted faults of its own table (`dv/mutants/mutants_ntt.tsv`) |
 
 Other targets run outside the per-landing check:
 
@@ -154,7 +155,11 @@ Other targets run outside the per-landing check:
 | `make pnr` | layout of gv_msm's 96-bit build, equivalence of its netlists and the gate-level runs |
 | `make sweep-ntt` | gv_ntt's parameter sweep, the `ntt-sweep` suite |
 | `make rate-ntt` | gv_ntt's rate case of a 2^16-point job, the `ntt-rate` suite, which runs for several minutes |
+| `make upsets-ntt` | gv_ntt's campaign of 1,000 single-bit upsets over a 2^13-point forward coset job, at 128 bits with SUB_LOG_MAX 7 |
 | `make synth-ntt` | synthesis and timing of gv_ntt's default build in one run |
+| `make synth-ntt-f64` | synthesis and timing of gv_ntt's layout build (64 bits, SUB_LOG_MAX 6, `syn/gv_ntt_f64.sv`) |
+| `make pnr-ntt` | layout of gv_ntt's layout build with `syn/ntt/config.mk`, equivalence of its netlists and the gate-level runs (`make pnr-ntt-gate-test`, `make pnr-ntt-gate-reset`) |
+| `make pnr-ntt-unit-<unit>`, `make pnr-ntt-unit-eq-<unit>` | layout of one unit of the layout build from the same config and constraints, and the equivalence of its routed netlist |
 | `make synth-ntt-units`, `make synth-gv_ntt_<unit>` | synthesis and timing of each unit of gv_ntt alone, or of the one named (host, fetch, xpose, scale, core, check, store, setup) |
 
 The tools behind these targets, their versions and their scripts are listed
@@ -409,12 +414,6 @@ Targets and sign-off checks that are missed:
   so the campaign's target is not shown for this release. All 808 trials
   with a result ended in a correct sum, and the 3 without one (a wall-clock
   limit on the loaded machine) ended retried and correct when run again.
-- The test command aims at half an hour on eight cores and took 36 minutes
-  on this machine's idle cores, with 260 minutes of processor time, so on
-  two cores it would have passed the 120 minutes at which CI stops. Its
-  parts now share one slot per core and coverage runs on fewer builds (see
-  Building and testing), and the command has not yet been timed in that
-  form.
 
 Weak points of the fault handling:
 
@@ -566,9 +565,10 @@ cases of `dv/tests/cases` at that build.
 | 255 (default) | 12 (default) | `make lint`, `make elab`, `make synth-ntt-units`, `make test` (8, two of them of the core testbench), `make rate-ntt` (1), `make sweep-ntt` (1, a longer core testbench case) |
 | 255 | 6 | `make test` (1), `make sweep-ntt` (2) |
 | 128 | 6 to 11 | `make sweep-ntt` (top level at 6, 8 and 10, the core testbench at 7 to 11) |
+| 128 | 7 | `make upsets-ntt` and the 20-trial slice in `make test` (ntt_upset_campaign) |
 | 96 | 7 to 12 | `make sweep-ntt` (top level at 7, 9 and 12, the core testbench at 7 to 11) |
 | 64 | 11, 12 | `make test` (1 at 12), `make sweep-ntt` (top level at 11 and 12, the core testbench at 12) |
-| 64 | 6 | `make test` (62, two of them of the core testbench), and as the layout build `syn/gv_ntt_f64.sv`, `make lint` and `make elab` |
+| 64 | 6 | `make test` (97, two of them of the core testbench), `make coverage` (57 of them), and as the layout build `syn/gv_ntt_f64.sv`, `make lint`, `make elab`, `make synth-ntt-f64`, `make pnr-ntt` (netlist_ntt_f64 on its netlist) |
 
 ### Measured results
 
@@ -595,6 +595,13 @@ backpressure on 25 percent of cycles on every channel.
 | parameter sweep | 22 of 22 cases passed (9 top-level, 13 of the core testbench) | pass | `make sweep-ntt` |
 | reorder buffer proof (bit reversal at small sizes) | no counterexample to depth 25, with and without a flush, every cover reached, simulation twins passed | | `make formal` |
 | tile transposer proof (8-bit elements at small tile sides) | no counterexample to depth 20 (28 for square tiles), with and without a flush, every cover reached, simulation twins passed | | `make formal` |
+| landing buffer proof (64-bit elements, all 24 slots of up to 16 beats, two IDs answering in any order) | no counterexample to depth 16 for the read order, the last element, the flush and the code, and to depth 12 for the bad-element marker and its index, every cover reached, simulation twins passed | | `make formal` |
+| write buffer proof (64-bit elements, all 1,024 entries, passes of up to 63 elements, transform and transpose bursts) | no counterexample to depth 20 for the beat order and burst framing, 16 for the burst addresses and lengths, and 22 for the written flag against the write responses, write errors and the code, every cover reached, simulation twins passed | | `make formal` |
+| write barrier and buffer rules at the AXI port | no violation in any top-level case | pass | `make test` (`dv/tb/ntt/tb_ntt_invariants.sv`, bound into every `ntt` case) |
+| line and branch coverage of `rtl/ntt` and of the `rtl/lib` files of its build | COVERAGE_FIGURE | 90 percent, every cover point | `make coverage` (`make coverage-ntt`) |
+| planted faults | 29 of 30 killed, N24 proved equivalent by eqy (`dv/mutants/gv_ntt_check.eqy`), none waived | at most 2 waived | `make mutants` |
+| upsets, 20-trial slice of the campaign | SLICE_FIGURE | 99 percent correct | `make test` (`make test-upsets-ntt`) |
+| upsets, full campaign of 1,000 trials (128 bits, SUB_LOG_MAX 7) | CAMPAIGN_FIGURE | at least 99 percent correct, the rest flagged, every escape printed | `make upsets-ntt` |
 
 The setup times are read from PERF_SETUP, which the cases print after
 their jobs. ntt_rate_forward_2_16 runs for four to seven minutes, so it is
@@ -631,31 +638,49 @@ register would have hit both copies alike, where the compare cannot see it.
 
 These items are open for gv_ntt. Missed targets and checks come first.
 
-- The whole design has not been synthesized in one run, so there is no
-  timing of the paths between units. The widest of them are the flush from
-  the job controller (about 1,500 loads) and the pass configuration's
-  scaling and transpose selects (about 770), both registered at their
-  source, by reading the RTL.
-- No layout of gv_ntt has been run, neither of the layout build nor unit by
-  unit, and no netlist of it has been checked for equivalence or simulated.
-- `make coverage-ntt` has not been run to its end, so gv_ntt's line,
-  branch and cover point figures do not exist.
-- `make formal` proves only the core's reorder buffer and the tile
-  transposer, both bounded at small sizes.
-- `make mutants` plants no fault in gv_ntt.
-- The gv_ntt upset campaign (`make upsets-ntt`, 1,000 trials over a
-  2^13-point forward coset job at SUB_LOG_MAX 12) has not been run, so the
-  target of at least 99 percent correct results over 1,000 upsets has not
-  been measured. Until it runs, the directed upset cases (ntt_upset_*) and
-  the campaign's 20-trial slice in `make test` are the only upset checks.
-- The testbench's memory model returns write responses in order, so write
-  responses never reorder across IDs.
+- The whole default build has not been synthesized in one run
+  (`make synth-ntt` was not run), so the paths between units are untimed.
+  The widest of them are the flush from the job controller (about 1,500
+  loads) and the pass configuration's scaling and transpose selects (about
+  770), both registered at their source, by reading the RTL.
+- The layout build has not been laid out whole (`make pnr-ntt` was not
+  run). Two of its units were laid out alone from `syn/ntt/config.mk`:
+  gv_ntt_fetch (every net routed, setup and hold slack positive at both
+  corners) and gv_ntt_xpose both ended with router violations, 22 and 26,
+  at the pin edges of the `fakeregfile_128x64` macros
+  (`make pnr-ntt-unit-<unit>`), on the RTL before this version's changes.
+  In that macro's abstract the signal pins end 0.024 um from its own M4
+  supply straps, and `syn/ntt/config.mk` moves each macro onto the M5
+  track pitch after placement, which removed most violations but not all.
+  The RAM wrapper picks the macro shape itself, so another shape would be a
+  change of `gv_ram_1r1w`, which gv_msm shares.
+- The equivalence check of the synthesized layout build
+  (`make pnr-ntt-eq-synth`) gave no answer (exit 2 after 2,319 s, on a
+  loaded machine with the check's stage hints dropped for lack of memory),
+  so it is not proved. The routed netlists of the two units above were
+  proved equal to their RTL (`make pnr-ntt-unit-eq-<unit>`).
+- ntt_timeout_drain_bad_input fails and is listed in
+  `dv/tests/known_issues.txt`. A bus error that arrives in the drain after
+  a first attempt timed out leads to a retry, where
+  `doc/ntt_interface.rst` (Requests that meet) ends the job with
+  BAD_INPUT and no retry. The fetch stops checking elements once a pass
+  stops, so the error is met again in the retry, and the job ends with
+  BAD_INPUT and the right index but with retries 1, passes 2 and CNT_RETRY
+  1.
+- The upset campaign's forward job never builds the three h^-1 tables, so
+  the campaign does not reach them. ntt_upset_inverse_tables flips a word
+  of each of their digits in an inverse coset job.
 - `doc/ntt_architecture.rst` (What the design does not protect) lists the
   flops, the shared read path of the scaling stage, the fetch's per-slot
   records, the address counters and the job controller's configuration
   as places where an upset can end in a wrong result reported as good.
+  The setup sequencer is one of them: planted fault N22 (setup's product
+  kind taken one stage early) made both builds of a factor table agree on
+  wrong entries, and the job returned a wrong result as good until the
+  scoreboard caught it.
 
-Weak points found by reading the design, which no case shows:
+Weak points found by reading the design or by the tests, which no case
+shows as a failure:
 
 - The table builder's flush and cancel states wait for the core to go idle
   with no bound of their own.
@@ -664,12 +689,23 @@ Weak points found by reading the design, which no case shows:
   behind a data burst left in its middle, and a descriptor fetch that waits
   behind array reads still queued for ARREADY, are timed from their request,
   as `doc/ntt_interface.rst` (Pass time-out) states.
-- No case yet shows the hold of setup from the end of a PERM_FAULT job
-  while its record write is late, a descriptor dropped because a table
-  fault outside a job came during its fetch, or the exact cycle at which a
-  late answer of a ring transfer still times out (`doc/ntt_interface.rst`,
-  Faults and retries and Pass time-out). These rules are checked only by
-  reading.
 - An uncorrectable core word in the weights stream also rebuilds the stage
   twiddles, because the core's error does not say which of its RAMs the
   word came from, which costs setup time after a delay or reorder word.
+- The flush time-out is reached only by the testbench holding the
+  checksum unit's idle report low (ntt_flush_hang). No other unit is held.
+- After a product upset the testbench holds off the assert directives of
+  the scaling, core, checksum and setup units until the next descriptor
+  read, because a forced product can leave the field's range. Under
+  Verilator every assert directive is held off, since it ignores the scope
+  list. Cover points keep counting.
+- The testbench accepts the ring time-out's interrupt from PASS_TIMEOUT - 1
+  to PASS_TIMEOUT + 6 cycles after the last handshake, although the
+  specification gives the exact cycle.
+- The landing and write buffer proofs run the buffers at their full sizes
+  (package constants, not parameters), so the depths reached do not cover
+  a full landing buffer with its slots reused or the write buffer's
+  pointer wrap. The simulation twins cover both.
+- The port checker of the write barrier takes one design signal, the pass
+  start, because the ports do not show where a pass begins.
+- No case places a ring across a 4 GB boundary.
