@@ -327,8 +327,9 @@ results.
        and the w tables after reset, of the h and h^-1 tables, of the
        weights, and in the core while the weights stream). The NTT upset
        campaign (``make upsets-ntt``, 1,000 trials over a 2^13-point forward
-       coset job at SUB_LOG_MAX 12) injects into setup's products too. It
-       has not been run yet.
+       coset job at 128 bits and SUB_LOG_MAX 7) injects into setup's
+       products too: 36 of its trials ended with a factor table rebuilt,
+       and no trial escaped.
    * - NR4
      - n = 16 with src = 2^64 - 2^20 and dst = 0. Nothing refused an array
        that runs past 2^64, and a 64-bit overlap compare misses the wrap,
@@ -350,8 +351,8 @@ results.
      - The write buffer is a SEC-DED RAM from the store's input to the W
        channel, and an uncorrectable word fails the pass.
      - ntt_upset_rams (a write buffer word flipped). The NTT upset campaign
-       (``make upsets-ntt``) draws write buffer words too and has not been
-       run yet. The store's input register ahead of the encoder has no
+       (``make upsets-ntt``) draws write buffer words too, and no trial
+       escaped. The store's input register ahead of the encoder has no
        code, as the architecture notes state.
    * - NR6
      - Room is reserved at admission for the 550 to 700 cycles of

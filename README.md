@@ -601,7 +601,7 @@ backpressure on 25 percent of cycles on every channel.
 | line and branch coverage of `rtl/ntt` and of the `rtl/lib` files of its build | COVERAGE_FIGURE | 90 percent, every cover point | `make coverage` (`make coverage-ntt`) |
 | planted faults | 29 of 30 killed, N24 proved equivalent by eqy (`dv/mutants/gv_ntt_check.eqy`), none waived | at most 2 waived | `make mutants` |
 | upsets, 20-trial slice of the campaign | SLICE_FIGURE | 99 percent correct | `make test` (`make test-upsets-ntt`) |
-| upsets, full campaign of 1,000 trials (128 bits, SUB_LOG_MAX 7) | CAMPAIGN_FIGURE | at least 99 percent correct, the rest flagged, every escape printed | `make upsets-ntt` |
+| upsets, full campaign of 1,000 trials (128 bits, SUB_LOG_MAX 7) | 1,000 correct results: 596 corrected, 287 retried, 36 with a factor table rebuilt, 81 masked (the flipped word was never read, or was written again first, so no counter moved), none flagged, no escape, no trial without a result. 46 places drawn, the three h^-1 tables left out (see the known issues) | at least 99 percent correct, the rest flagged, every escape printed | `make upsets-ntt` |
 
 The setup times are read from PERF_SETUP, which the cases print after
 their jobs. ntt_rate_forward_2_16 runs for four to seven minutes, so it is
