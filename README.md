@@ -602,6 +602,8 @@ backpressure on 25 percent of cycles on every channel.
 | planted faults | 29 of 30 killed, N24 proved equivalent by eqy (`dv/mutants/gv_ntt_check.eqy`), none waived | at most 2 waived | `make mutants` |
 | upsets, 20-trial slice of the campaign | SLICE_FIGURE | 99 percent correct | `make test` (`make test-upsets-ntt`) |
 | upsets, full campaign of 1,000 trials (128 bits, SUB_LOG_MAX 7) | 1,000 correct results: 596 corrected, 287 retried, 36 with a factor table rebuilt, 81 masked (the flipped word was never read, or was written again first, so no counter moved), none flagged, no escape, no trial without a result. 46 places drawn, the three h^-1 tables left out (see the known issues) | at least 99 percent correct, the rest flagged, every escape printed | `make upsets-ntt` |
+| layout build synthesis (64 bits, SUB_LOG_MAX 6), ASAP7 slow corner, 2,500 ps | 398,466 cells (67,947 registers), 76,760 um^2 with the macros, 70 register-file macros (66 of 128x64, 4 of 64x64, 557,056 bits), worst slack +39.4 ps | no negative slack | `make synth-ntt-f64` |
+| gate-level run of the synthesized layout build | netlist_ntt_f64 passed (a 2^6 forward job and a 2^7 inverse coset job in five passes), and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr-ntt-gate-test`, `make pnr-ntt-gate-reset` |
 
 The setup times are read from PERF_SETUP, which the cases print after
 their jobs. ntt_rate_forward_2_16 runs for four to seven minutes, so it is
