@@ -657,9 +657,10 @@ These items are open for gv_ntt. Missed targets and checks come first.
   The RAM wrapper picks the macro shape itself, so another shape would be a
   change of `gv_ram_1r1w`, which gv_msm shares.
 - The equivalence check of the synthesized layout build
-  (`make pnr-ntt-eq-synth`) gave no answer (exit 2 after 2,319 s, on a
-  loaded machine with the check's stage hints dropped for lack of memory),
-  so it is not proved. The routed netlists of the two units above were
+  (`make pnr-ntt-eq-synth`) gave no answer (exit 2 after 2,319 s, on the
+  RTL before this version's changes, on a loaded machine with the check's
+  stage hints dropped for lack of memory), so it is not proved, and it has
+  not been run on this RTL. The routed netlists of the two units above were
   proved equal to their RTL (`make pnr-ntt-unit-eq-<unit>`).
 - ntt_timeout_drain_bad_input fails and is listed in
   `dv/tests/known_issues.txt`. A bus error that arrives in the drain after
