@@ -176,6 +176,14 @@ module tb_gv_ntt_store_twin;
     if (u_harness.written) written_passes++;
     if (u_harness.werr) werr_passes++;
     in_pass = 1'b0;
+    // A cut pass is stopped and drained first, because the job flushes the
+    // store only once every burst it opened has its response. The store takes
+    // a response a cycle after its handshake, so its own count is waited on.
+    if (!u_harness.written) stop = 1'b1;
+    for (int i = 0; i < PASS_LIMIT; i++) begin
+      if (u_harness.u_store.open_q == '0 && !u_harness.aw_valid) break;
+      @(negedge clk);
+    end
     repeat ($urandom_range(8)) @(negedge clk);
     flush = 1'b1;
     // the job holds the flush until the store is idle
