@@ -598,9 +598,9 @@ backpressure on 25 percent of cycles on every channel.
 | landing buffer proof (64-bit elements, all 24 slots of up to 16 beats, two IDs answering in any order) | no counterexample to depth 16 for the read order, the last element, the flush and the code, and to depth 12 for the bad-element marker and its index, every cover reached, simulation twins passed | | `make formal` |
 | write buffer proof (64-bit elements, all 1,024 entries, passes of up to 63 elements, transform and transpose bursts) | no counterexample to depth 20 for the beat order and burst framing, 16 for the burst addresses and lengths, and 22 for the written flag against the write responses, write errors and the code, every cover reached, simulation twins passed | | `make formal` |
 | write barrier and buffer rules at the AXI port | no violation in any top-level case | pass | `make test` (`dv/tb/ntt/tb_ntt_invariants.sv`, bound into every `ntt` case) |
-| line and branch coverage of `rtl/ntt` and of the `rtl/lib` files of its build | COVERAGE_FIGURE | 90 percent, every cover point | `make coverage` (`make coverage-ntt`) |
+| line and branch coverage of `rtl/ntt` and of the `rtl/lib` files of its build | 99.1 percent of lines (663 of 669), 99.3 percent of branches (858 of 864), 65 of 65 cover points, on 57 cases in two Verilator builds (the layout build and its upset build), 21 exclusions with their reasons in `dv/coverage_waivers_ntt.txt` | 90 percent, every cover point | `make coverage` (`make coverage-ntt`) |
 | planted faults | 29 of 30 killed, N24 proved equivalent by eqy (`dv/mutants/gv_ntt_check.eqy`), none waived | at most 2 waived | `make mutants` |
-| upsets, 20-trial slice of the campaign | SLICE_FIGURE | 99 percent correct | `make test` (`make test-upsets-ntt`) |
+| upsets, 20-trial slice of the campaign | 20 correct results (13 corrected, 6 retried, 1 masked), no escape | 99 percent correct | `make test` (`make test-upsets-ntt`) |
 | upsets, full campaign of 1,000 trials (128 bits, SUB_LOG_MAX 7) | 1,000 correct results: 596 corrected, 287 retried, 36 with a factor table rebuilt, 81 masked (the flipped word was never read, or was written again first, so no counter moved), none flagged, no escape, no trial without a result. 46 places drawn, the three h^-1 tables left out (see the known issues) | at least 99 percent correct, the rest flagged, every escape printed | `make upsets-ntt` |
 | layout build synthesis (64 bits, SUB_LOG_MAX 6), ASAP7 slow corner, 2,500 ps | 398,466 cells (67,947 registers), 76,760 um^2 with the macros, 70 register-file macros (66 of 128x64, 4 of 64x64, 557,056 bits), worst slack +39.4 ps | no negative slack | `make synth-ntt-f64` |
 | gate-level run of the synthesized layout build | netlist_ntt_f64 passed (a 2^6 forward job and a 2^7 inverse coset job in five passes), and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr-ntt-gate-test`, `make pnr-ntt-gate-reset` |
