@@ -404,7 +404,10 @@ module tb_axi_mem
         bresps.delete(b_pick);
         bvalid_o <= 1'b0;
       end else if (!bvalid_o) begin
-        int pick = pick_response();
+        // Assigned apart from its declaration, since a declaration in a
+        // procedural block is static and would be initialized only once.
+        int pick;
+        pick = pick_response();
         if (pick >= 0 && write_go()) begin
           b_pick = pick;
           bvalid_o <= 1'b1;
