@@ -67,14 +67,29 @@ slice in it:
 | mutants | 15 | one case per planted fault |
 | formal | 15 | the proofs, split so that no task is much longer than the others |
 
-The command is to be timed on its final commit, once on the idle eight
-cores and once held to two
-(`taskset -c 0,1 bash .ci/run`, so that `nproc` gives 2):
+We timed `.ci/run` on clean clones of commit a940286 with `CI=true` and an
+empty HOME, once on the idle eight cores and once held to two
+(`taskset -c 0,1 bash .ci/run`, so that `nproc` gives 2). The part times
+are wall times of parts that run side by side, so they do not add up to
+the whole. The whole command's time counts from the start of `.ci/run`,
+the installation of the Python packages included.
 
 | run | whole command | processor time | lint and elab | test | coverage | mutants | formal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| eight cores | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured |
-| two cores | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured | to be measured |
+| eight cores | 16.2 minutes | 122 minutes | 25 s and 6 s | 896 s | 924 s | 923 s | 614 s |
+| two cores | not yet measured | | | | | | |
+
+The processor time is 12 minutes over the plan, mostly in the test part,
+where gv_ntt's cases have grown to 106. Two earlier clean-clone runs on the
+eight cores failed and were fixed before these: on commit 2bc06de the
+formal part failed, because the write buffer twin flushed the store with
+a burst open, which the store's new flush assertion refuses and the job
+never does (the twin now drains a cut pass first); on commit 240623f
+gv_msm's coverage cases hit their watchdogs under Verilator, because a
+variable declared with an initializer inside the memory model's clocked
+block is initialized only once under Verilator, so write responses stopped
+(now assigned apart from its declaration). Both fixes change only the
+testbench.
 
 Before this plan the four long parts ran side by side with one job per
 core each. That command took 36 minutes on the idle eight cores and 260
