@@ -77,9 +77,9 @@ the installation of the Python packages included.
 | run | whole command | processor time | lint and elab | test | coverage | mutants | formal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | eight cores | 16.2 minutes | 122 minutes | 25 s and 6 s | 896 s | 924 s | 923 s | 614 s |
-| two cores | not yet measured | | | | | | |
+| two cores | 58.8 minutes | 116 minutes | 40 s and 4 s | 3,224 s | 2,317 s | 3,468 s | 802 s |
 
-The processor time is 12 minutes over the plan, mostly in the test part,
+Both runs are within their limits of 30 and 75 minutes. The processor time is 6 to 12 minutes over the plan, mostly in the test part,
 where gv_ntt's cases have grown to 106. Two earlier clean-clone runs on the
 eight cores failed and were fixed before these: on commit 2bc06de the
 formal part failed, because the write buffer twin flushed the store with
