@@ -92,7 +92,7 @@ module gv_ntt
   );
 
   // PASS CONTROL
-  logic pass_start, flush, stop;
+  logic pass_start, flush, stop, drain_check, fetch_drain_busy;
   gv_ntt_pkg::pass_cfg_t pass_cfg;
   logic fetch_idle, xpose_idle, scale_idle, core_idle, check_idle, store_idle;
   logic transform_start, transpose_start;
@@ -231,6 +231,8 @@ module gv_ntt
       .pass_cfg_o           (pass_cfg),
       .flush_o              (flush),
       .stop_o               (stop),
+      .drain_check_o        (drain_check),
+      .fetch_drain_busy_i   (fetch_drain_busy),
       .fetch_idle_i         (fetch_idle),
       .xpose_idle_i         (xpose_idle),
       .scale_idle_i         (scale_idle),
@@ -308,6 +310,8 @@ module gv_ntt
       .flush_i        (flush),
       .idle_o         (fetch_idle),
       .stop_i         (stop),
+      .drain_check_i  (drain_check),
+      .drain_busy_o   (fetch_drain_busy),
       .done_o         (fetch_done),
       .bad_o          (fetch_bad),
       .bad_reason_o   (fetch_bad_reason),

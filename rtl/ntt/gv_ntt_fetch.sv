@@ -16,6 +16,8 @@ module gv_ntt_fetch
     input  logic                                    flush_i,
     output logic                                    idle_o,
     input  logic                                    stop_i,
+    input  logic                                    drain_check_i,  // stopped pass still checks
+    output logic                                    drain_busy_o,   // landed elements unchecked
     output logic                                    done_o,
     output logic                                    bad_o,
     output ntt_reason_e                             bad_reason_o,
@@ -47,7 +49,7 @@ module gv_ntt_fetch
   localparam int PENDING_BITS = $clog2(LANDING_BURSTS + 1);
 
   // PASS STATE
-  logic active_q, stopped_q, halt;
+  logic active_q, stopped_q, halt, sift;
 
   assign halt = stop_i || stopped_q;
 
@@ -100,7 +102,7 @@ module gv_ntt_fetch
   logic head_valid, head_bad, head_bus_error, head_last, pop;
   logic [FIELD_BITS-1:0] head_data;
   logic [INDEX_WIDTH-1:0] land_bad_index, take_index;
-  logic take, ecc_lost, ecc_corrected, reading;
+  logic take, ecc_lost, ecc_corrected, reading, land_busy;
 
   gv_ntt_fetch_land #(
       .FIELD_BITS(FIELD_BITS)
@@ -110,7 +112,7 @@ module gv_ntt_fetch
       .start_i         (start_i),
       .count_i         (cfg_i.count),
       .flush_i         (flush_i),
-      .drain_enable_i  (active_q && !halt),
+      .drain_enable_i  ((active_q && !halt) || sift),
       .alloc_valid_i   (alloc_valid),
       .alloc_ready_o   (alloc_ready),
       .alloc_beats_i   (alloc_beats),
@@ -129,7 +131,8 @@ module gv_ntt_fetch
       .take_index_o    (take_index),
       .ecc_lost_o      (ecc_lost),
       .ecc_corrected_o (ecc_corrected),
-      .reading_o       (reading)
+      .reading_o       (reading),
+      .busy_o          (land_busy)
   );
 
   // ADMISSION
@@ -138,13 +141,21 @@ module gv_ntt_fetch
   // it is refused.
   logic done_q, bad_q, bad_bus_error_q;
   logic [INDEX_WIDTH-1:0] bad_index_q;
-  logic open, admit_element, admit_empty, refuse;
+  logic open, admit_element, admit_empty, refuse, discard;
 
   assign open = active_q && !halt && !bad_q;
   assign admit_element = open && !done_q && head_valid && !head_bad && room_i;
-  assign refuse = open && head_valid && head_bad;
+  assign refuse = (open || sift) && head_valid && head_bad;
   assign admit_empty = open && done_q && room_i && !all_in_i;
-  assign pop = admit_element || refuse;
+  assign pop = admit_element || refuse || discard;
+
+  // DRAIN CHECK
+  // A stop that leads to a retry still drains the landed elements in read
+  // order and drops them, so a bad one that lands in the drain is refused
+  // and ends the job. The controller holds the flush until this is over.
+  assign sift = active_q && halt && drain_check_i && !bad_q;
+  assign discard = sift && head_valid && !head_bad;
+  assign drain_busy_o = sift && ((outstanding != '0) || land_busy);
 
   logic out_valid_q, out_empty_q;
   logic [FIELD_BITS-1:0] out_data_q;
@@ -231,6 +242,7 @@ module gv_ntt_fetch
   `GV_ASSERT(fetch_admit_room, (admit_element || admit_empty) |-> room_i)
   `GV_ASSERT(fetch_no_admit_stopped, halt |=> !out_valid_o)
   `GV_ASSERT(fetch_no_admit_after_bad, bad_q |-> !(admit_element || admit_empty))
+  `GV_ASSERT(fetch_drain_only_checked, (halt && !drain_check_i) |-> !pop)
   `GV_ASSERT(fetch_empty_after_done, admit_empty |-> done_q && !bad_q)
   `GV_ASSERT(fetch_no_element_after_done, done_q |-> !admit_element)
   `GV_ASSERT(fetch_done_or_bad, !(done_q && bad_q))
@@ -242,7 +254,7 @@ module gv_ntt_fetch
   `GV_ASSERT(fetch_idle_quiet, idle_o |-> !rd_req_valid_o)
   `GV_ASSERT_KNOWN(fetch_out_valid_known, out_valid_o)
   `GV_ASSERT_KNOWN(fetch_result_known, {done_o, bad_o, bad_reason_o, bad_index_o, idle_o, err_o})
-  `GV_ASSERT_KNOWN(fetch_control_known, {start_i, flush_i, stop_i, room_i, all_in_i})
+  `GV_ASSERT_KNOWN(fetch_control_known, {start_i, flush_i, stop_i, drain_check_i, room_i, all_in_i})
   `GV_ASSERT(fetch_out_data_known, (out_valid_o && !out_empty_o) |-> !$isunknown(out_data_o))
 
 `ifdef GV_ASSERT_ON

@@ -39,7 +39,8 @@ module gv_ntt_fetch_land
     output logic [INDEX_WIDTH-1:0] take_index_o,
     output logic                   ecc_lost_o,
     output logic                   ecc_corrected_o,
-    output logic                   reading_o         // buffer reads in flight
+    output logic                   reading_o,        // buffer reads in flight
+    output logic                   busy_o            // an element still on its way to the head
 );
 
   `include "gv_assert.svh"
@@ -371,6 +372,7 @@ module gv_ntt_fetch_land
   assign ecc_lost_o = meta_out.valid && !meta_out.bad && ram_lost;
   assign ecc_corrected_o = meta_out.valid && !meta_out.bad && ram_corrected;
   assign reading_o = |reads_q;
+  assign busy_o = checked || (pending != '0) || (!halted_q && (left_q != '0) && slot_ready);
 
   // UNUSED BEAT FIELDS
   if (FIELD_BITS < AXI_DATA_BITS) begin : g_unused_high
@@ -399,6 +401,8 @@ module gv_ntt_fetch_land
   `GV_ASSERT(land_read_answer, (meta_out.valid && !meta_out.bad) |-> ram_rvalid)
   `GV_ASSERT(land_pop_head, pop_i |-> head_valid_o)
   `GV_ASSERT(land_take_after_halt, halted_q |-> !take)
+  `GV_ASSERT(land_idle_no_take, !busy_o |-> !take && !head_valid_o)
+  `GV_ASSERT(land_idle_held, (!busy_o && !beat_valid_i) |=> !busy_o)
   `GV_ASSERT_KNOWN(land_beat_valid_known, beat_valid_i)
   `GV_ASSERT(land_beat_data_known, (beat_valid_i && !bus_error) |-> !$isunknown(beat_i.data))
   `GV_ASSERT_KNOWN(land_take_known, take)

@@ -72,6 +72,8 @@ module gv_ntt_host
     output gv_ntt_pkg::pass_cfg_t pass_cfg_o,
     output logic                  flush_o,
     output logic                  stop_o,
+    output logic                  drain_check_o,
+    input  logic                  fetch_drain_busy_i,
     input  logic                  fetch_idle_i,
     input  logic                  xpose_idle_i,
     input  logic                  scale_idle_i,
@@ -161,7 +163,7 @@ module gv_ntt_host
   // Every unit output that steers the job controller is registered here, so
   // no path runs from a unit's logic into the controller's next state.
   logic units_idle_q, fetch_done_q, xpose_done_q, check_done_q, store_written_q, store_werr_q;
-  logic bad_q, progress_q;
+  logic bad_q, drain_busy_q, progress_q;
   ntt_reason_e bad_reason_q;
   logic [gv_ntt_pkg::INDEX_BITS-1:0] bad_index_q;
   pass_err_t unit_err_q;
@@ -178,6 +180,7 @@ module gv_ntt_host
       store_written_q <= 1'b0;
       store_werr_q <= 1'b0;
       bad_q <= 1'b0;
+      drain_busy_q <= 1'b0;
       bad_reason_q <= NRSN_NONE;
       bad_index_q <= '0;
       progress_q <= 1'b0;
@@ -198,6 +201,7 @@ module gv_ntt_host
       store_written_q <= store_written_i;
       store_werr_q <= store_werr_i;
       bad_q <= fetch_bad_i;
+      drain_busy_q <= fetch_drain_busy_i;
       bad_reason_q <= fetch_bad_reason_i;
       bad_index_q <= fetch_bad_index_i;
       progress_q <= fetch_slot_i || rd_beat_valid || store_w_fire || store_b_fire;
@@ -247,7 +251,7 @@ module gv_ntt_host
   logic [RING_BITS-1:0] ring_mask, ring_tail, ring_head;
   logic busy, done_ok, done_error, werr, pfault, retry, timeout, rtimeout, pass_event;
   logic [31:0] pass_timeout;
-  logic pfault_flag, fault_hold;
+  logic pfault_flag, fault_hold, drain_check, drain_check_q;
 
   // READ AND WRITE MASTERS
   logic desc_req_valid, desc_req_ready, desc_beat_valid;
@@ -356,6 +360,7 @@ module gv_ntt_host
       .pass_cfg_o       (pass_cfg_o),
       .flush_o          (flush_o),
       .stop_o           (stop_o),
+      .drain_check_o    (drain_check),
       .pass_active_o    (setup_pass_active_o),
       .store_channel_o  (store_channel),
       .record_channel_i (!store_owner_q),
@@ -368,6 +373,7 @@ module gv_ntt_host
       .store_written_i  (store_written_q),
       .store_werr_i     (store_werr_q),
       .write_quiet_i    (write_quiet),
+      .drain_busy_i     (drain_busy_q),
       .bad_i            (bad_q),
       .bad_reason_i     (bad_reason_q),
       .bad_index_i      (bad_index_q),
@@ -397,6 +403,14 @@ module gv_ntt_host
   // The hold of setup starts when a job ends with PERM_FAULT and lasts while
   // STATUS.PFAULT is held.
   assign setup_hold_o = pfault_flag || fault_hold;
+
+  // DRAIN CHECK TO FETCH
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drain_check_q <= 1'b0;
+    else drain_check_q <= drain_check;
+  end
+
+  assign drain_check_o = drain_check_q;
 
   // READ MASTER
   gv_axi_rd #(

@@ -48,6 +48,7 @@ module gv_ntt_job
     output gv_ntt_pkg::pass_cfg_t pass_cfg_o,
     output logic                  flush_o,
     output logic                  stop_o,
+    output logic                  drain_check_o,    // the stopped pass checks what lands
     output logic                  pass_active_o,
     output logic                  store_channel_o,  // the store may own the write channel
     input  logic                  record_channel_i, // the record writer owns it
@@ -62,6 +63,7 @@ module gv_ntt_job
     input logic                                     store_written_i,
     input logic                                     store_werr_i,
     input logic                                     write_quiet_i,
+    input logic                                     drain_busy_i,
     input logic                                     bad_i,
     input ntt_reason_e                              bad_reason_i,
     input logic        [gv_ntt_pkg::INDEX_BITS-1:0] bad_index_i,
@@ -169,10 +171,9 @@ module gv_ntt_job
   );
 
   // RING STATE
-  logic ring_pending, ring_advance;
+  logic ring_pending, ring_advance, desc_error_q;
   logic [AXI_ADDR_BITS-1:0] desc_addr, record_addr;
   logic [RECORD_BITS-1:0] record;
-  logic desc_error_q;
 
   // PASS STATE
   pass_id_e pass_q;
@@ -220,8 +221,7 @@ module gv_ntt_job
   logic [gv_ntt_pkg::INDEX_BITS-1:0] index_q;
   logic [RECORD_COUNT_BITS-1:0] retries_q, passes_q;
   logic done_ok_q, done_error_q, werr_q, pfault_q, retry_evt_q, timeout_evt_q, pass_evt_q;
-  logic fetch_late, fault_drop_q;
-  logic record_sent_q;
+  logic fetch_late, fault_drop_q, record_sent_q;
 
   gv_ntt_job_ring u_ring (
       .clk_i        (clk_i),
@@ -281,11 +281,12 @@ module gv_ntt_job
 
   // STOP EVENTS
   // Bad input and a write error end the job even while its pass drains for
-  // a retry, so that no retry follows them.
+  // a retry, so that no retry follows them. An abort held before either of
+  // them fixes the outcome as ABORTED, and the fetch then checks no more.
   logic stop_end;
 
-  assign stop_end = (state_q inside {J_STOP, J_FLUSH}) && (after_q == AFTER_RETRY) &&
-      (store_werr_i || bad_i);
+  assign drain_check_o = (state_q inside {J_STOP, J_FLUSH}) && (after_q == AFTER_RETRY) && !abort_q;
+  assign stop_end = drain_check_o && (store_werr_i || bad_i);
 
   // TABLE FAULTS OUTSIDE A JOB
   // A job owns a table fault from the request of its tables to its record.
@@ -577,7 +578,7 @@ module gv_ntt_job
             unclean_q <= 1'b1;
             stop_q <= 1'b0;
             state_q <= J_RECORD_REQ;
-          end else if (settled && (ing_outstanding_i == '0) && write_quiet_i) begin
+          end else if (settled && (ing_outstanding_i == '0) && write_quiet_i && !drain_busy_i) begin
             flush_q <= 1'b1;
             state_q <= J_FLUSH;
           end
@@ -717,6 +718,7 @@ module gv_ntt_job
   `GV_ASSERT(start_reads_other_buffer, pass_start_o |-> (pass_cfg_o.src != pass_cfg_o.dst))
   `GV_ASSERT(pass_cfg_stable, (state_q inside {J_RUN, J_STOP, J_FLUSH}) |-> $stable(pass_cfg_o))
   `GV_ASSERT(flush_after_drain, $rose(flush_o) && stop_o |-> (ing_outstanding_i == '0))
+  `GV_ASSERT(flush_after_check, $rose(flush_o) && drain_check_o |-> !drain_busy_i)
   `GV_ASSERT(no_read_outside_run, (state_q != J_RUN) |-> ing_block_o)
   `GV_ASSERT(pass_in_plan,
              (state_q == J_RUN) |-> (six_step ? (pass_q != PASS_ONE) : (pass_q == PASS_ONE)))

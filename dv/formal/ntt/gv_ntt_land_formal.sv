@@ -47,7 +47,7 @@ module gv_ntt_land_formal
 
   // DUT
   logic alloc_ready, head_valid, head_bad, head_bus_error, head_last;
-  logic found, take, ecc_lost, ecc_corrected, reading;
+  logic found, take, ecc_lost, ecc_corrected, reading, busy;
   logic [FIELD_BITS-1:0] head_data;
   logic [gv_ntt_pkg::INDEX_BITS-1:0] bad_index, take_index;
   rd_beat_t beat;
@@ -80,7 +80,8 @@ module gv_ntt_land_formal
       .take_index_o    (take_index),
       .ecc_lost_o      (ecc_lost),
       .ecc_corrected_o (ecc_corrected),
-      .reading_o       (reading)
+      .reading_o       (reading),
+      .busy_o          (busy)
   );
 
   // PASS STATE
@@ -245,8 +246,16 @@ module gv_ntt_land_formal
 `endif
 
   // PROPERTIES
+  // Once busy is low, every element of every answered burst has left the
+  // queue, and it stays low until a beat comes.
   logic in_order, in_pass, marker_at_first_bad, bad_index_first, last_at_end, none_after_marker;
-  logic none_after_flush, clean;
+  logic none_after_flush, clean, all_answered, idle_drained, idle_marker_out, idle_held;
+  logic idle_quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) idle_quiet_q <= 1'b0;
+    else idle_quiet_q <= !busy && !beat_valid_i;
+  end
 
   assign in_order = !head_element || (TAGGED ? head_tag == {epoch_q, out_count_q}
                                              : head_data[0] == (out_count_q == track_q));
@@ -258,6 +267,10 @@ module gv_ntt_land_formal
   assign none_after_marker = !head_valid || !marker_popped_q;
   assign none_after_flush = !head_valid || open_q;
   assign clean = !ecc_lost && !ecc_corrected;
+  assign all_answered = (burst_t'(answered_q[0]) + burst_t'(answered_q[1])) == alloc_count_q;
+  assign idle_drained = !(open_q && !busy && all_answered && !found) || out_count_q == alloc_pos_q;
+  assign idle_marker_out = busy || !found || marker_popped_q;
+  assign idle_held = !idle_quiet_q || !busy;
 
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -275,6 +288,9 @@ module gv_ntt_land_formal
         land_last_at_end : assert (last_at_end);
         land_none_after_flush : assert (none_after_flush);
         land_clean : assert (clean);
+        land_idle_drained : assert (idle_drained);
+        land_idle_marker_out : assert (idle_marker_out);
+        land_idle_held : assert (idle_held);
       end
 
       // reachability
@@ -284,6 +300,7 @@ module gv_ntt_land_formal
       land_range_marker : cover (popped && head_marker && !head_bus_error && out_count_q > pos_t'(1));
       land_bus_marker : cover (popped && head_marker && head_bus_error && out_count_q > pos_t'(1));
       land_restart : cover (popped && head_element && epoch_q == 1'b0 && out_count_q == pos_t'(1));
+      land_drained_short : cover (open_q && !busy && all_answered && out_count_q > pos_t'(2) && out_count_q < count_q);
     end
   end
 `else
@@ -316,6 +333,16 @@ module gv_ntt_land_formal
   property sva_clean;
     @(posedge clk_i) disable iff (!rst_ni) !ecc_lost && !ecc_corrected;
   endproperty
+  property sva_idle_drained;
+    @(posedge clk_i) disable iff (!rst_ni)
+        open_q && !busy && all_answered && !found |-> out_count_q == alloc_pos_q;
+  endproperty
+  property sva_idle_marker_out;
+    @(posedge clk_i) disable iff (!rst_ni) !busy && found |-> marker_popped_q;
+  endproperty
+  property sva_idle_held;
+    @(posedge clk_i) disable iff (!rst_ni) !busy && !beat_valid_i |=> !busy;
+  endproperty
 
   a_in_order :
   assert property (sva_in_order);
@@ -333,6 +360,12 @@ module gv_ntt_land_formal
   assert property (sva_none_after_flush);
   a_clean :
   assert property (sva_clean);
+  a_idle_drained :
+  assert property (sva_idle_drained);
+  a_idle_marker_out :
+  assert property (sva_idle_marker_out);
+  a_idle_held :
+  assert property (sva_idle_held);
 
   // the twin's stimulus keeps to the proof's environment
   a_env :
