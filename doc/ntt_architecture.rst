@@ -132,6 +132,13 @@ Pass control
      - the fetch issues no new read and admits nothing, and the store
        starts no new burst but finishes every burst whose address it has
        sent
+   * - ``drain_check``, ``drain_busy``
+     - host, fetch, and back
+     - level, with ``stop``, while a first attempt that failed a check or
+       timed out drains and no abort is held. The fetch drains the landing
+       buffer in read order, drops every element and refuses the first bad
+       one. ``drain_busy`` is high until every element that has landed or
+       is being read has been examined
    * - ``*_idle``
      - units, host
      - no slot in any pipeline, no AXI transaction open, counters at their
@@ -244,6 +251,10 @@ and the source index. Every element before it has then been checked and
 admitted, which makes the first-bad index the first bad one in read order
 whatever the memory's reordering. A simulation assertion recomputes every
 drained element's source index from its position in the pass.
+
+In the drain before a retry the fetch goes on examining the landed elements
+and admits none of them, so a bad element ends the job without a retry.
+Elements whose reads were never issued are left to the retry.
 
 An R beat becomes an admitted slot on the fetch's output seven cycles after
 it reaches the fetch, when the store has room.
@@ -435,8 +446,9 @@ the shift range in eight chunks of 32 bits), waits for the shift check of
 a coset job and for setup, and runs the passes. A pass is
 armed, started once every unit is idle and setup is ready, run until
 ``done``, ``written`` and the transposer's or checksum's ``done`` are all
-in, and flushed. A failure stops the pass, waits until every read is back
-and the write channel is quiet, flushes, asks setup for a rebuild and
+in, and flushed. A failure stops the pass, waits until every read is back,
+every landed element has been checked and the write channel is quiet,
+flushes, asks setup for a rebuild and
 arms the pass again. An armed pass whose tables turn invalid before it
 starts (a scrub read granted just before the arm found a word it could
 not correct) goes back to wait for setup, because setup rebuilds only
