@@ -399,10 +399,10 @@ module gv_ingest_curve
     else stage_tag.product = PROD_X2;
   end
 
+  // The multiplier has no flush, so a request already offered stays through
+  // a flush until it is taken. Its result is then dropped with the pass.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (flush_i) begin
       req_valid_q <= 1'b0;
     end else if (req_free) begin
       req_valid_q <= stage_move;
@@ -427,7 +427,7 @@ module gv_ingest_curve
     end
   end
 
-  assign mul_req_valid_o = req_valid_q && !flush_i;
+  assign mul_req_valid_o = req_valid_q;
   assign mul_req_ctrl_o = req_ctrl_q;
   assign mul_req_a_o = req_a_q;
   assign mul_req_b_o = req_b_q;
@@ -557,8 +557,7 @@ module gv_ingest_curve
   end
 
   `GV_ASSERT_HANDSHAKE(curve_mul_req, mul_req_valid_o, mul_req_ready_i, {
-                       mul_req_ctrl_o, mul_req_a_o, mul_req_b_o, mul_req_d_o}, clk_i,
-                       rst_ni && !flush_i)
+                       mul_req_ctrl_o, mul_req_a_o, mul_req_b_o, mul_req_d_o})
   `GV_ASSERT_HANDSHAKE(curve_out, out_valid_o, out_ready_i, {
                        out_meta_o, out_x_o, out_y_o, out_scalar_o}, clk_i, rst_ni && !flush_i)
   `GV_ASSERT(curve_in_order, out_valid_o |-> (out_meta_o.index == out_index_q))
