@@ -396,6 +396,7 @@ module gv_reduce_engine
   logic [FE-1:0] o_value_q[OPERANDS];
   res_tag_t o_tag;
   logic o_is_mul, o_is_add, o_is_sinv;
+  logic mul_take, add_take;
 
   // Operand addresses are spent once the values are read.
   logic unused_o_op;
@@ -406,11 +407,18 @@ module gv_reduce_engine
   assign o_is_sinv = o_valid_q && (o_op_q.kind == UOP_SINV);
   assign o_fire = (o_is_mul && mul_req_ready_i) || o_is_add || (o_is_sinv && sinv_req_ready_i);
 
+  // Hand-offs whose results return, also in a flush
+  assign mul_take = o_is_mul && mul_req_ready_i;
+  assign add_take = o_is_add && !flush_i;
+
+  // The multiplier has no flush, so a product request already offered stays
+  // through a flush until it is taken. Its result is then dropped with the
+  // pass. An add or a single inversion is dropped at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       o_valid_q <= 1'b0;
     end else if (flush_i) begin
-      o_valid_q <= 1'b0;
+      o_valid_q <= o_is_mul && !mul_req_ready_i;
     end else if (r_advance) begin
       o_valid_q <= r_valid_q;
     end
@@ -432,7 +440,7 @@ module gv_reduce_engine
     o_tag.cap = o_op_q.cap;
   end
 
-  assign mul_req_valid_o = o_is_mul && !flush_i;
+  assign mul_req_valid_o = o_is_mul;
   assign mul_req_ctrl_o = '{
           pre: o_op_q.pre,
           square: o_op_q.square,
@@ -451,7 +459,7 @@ module gv_reduce_engine
     for (int t = 0; t < CONTEXTS; t++) begin
       pipe_busy[t] = (r_valid_q && (r_thread_q == THREAD_BITS'(t))) ||
           (o_valid_q && (o_thread_q == THREAD_BITS'(t)));
-      sent[t] = o_fire && !o_is_sinv && !flush_i && (o_thread_q == THREAD_BITS'(t));
+      sent[t] = (mul_take || add_take) && (o_thread_q == THREAD_BITS'(t));
       sent_flag[t] = sent[t] && (o_op_q.zflag != ZF_NONE);
     end
   end
@@ -476,7 +484,7 @@ module gv_reduce_engine
   ) u_lane (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (o_is_add && !flush_i),
+      .in_valid_i (add_take),
       .sub_i      (o_op_q.sub),
       .a_i        (o_value_q[0]),
       .b_i        (o_value_q[1]),
@@ -568,7 +576,7 @@ module gv_reduce_engine
       outstanding_q <= '0;
     end else begin
       case ({
-        o_fire && !o_is_sinv && !flush_i, wb1_valid_q
+        mul_take || add_take, wb1_valid_q
       })
         2'b10:   outstanding_q <= outstanding_q + 1'b1;
         2'b01:   outstanding_q <= outstanding_q - 1'b1;
