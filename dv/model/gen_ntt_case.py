@@ -16,6 +16,12 @@ hexadecimal, counts and codes decimal. A 256-bit beat has byte 0 in its lowest b
                                         (a case names the job and the array and element, or desc)
   wstall ADDR CYCLES                    the response of the next write burst at ADDR is CYCLES late
                                         (a case names the job and the array and element, or record)
+  rhold ADDR NTH CYCLES RESP LO HI      from read NTH (from 1) of the burst at ADDR no read data is
+                                        sent for CYCLES cycles; beats in [LO, HI) of reads accepted
+                                        before the release and sent after it answer RESP (0 none)
+  drainorder SEQ BASE COUNT I..         read order of the pass that meets the hold; the record's
+                                        index is the first of these elements answered RESP after
+                                        the release (COUNT 0: none of the job's beats may be)
   arhold ADDR CYCLES                    the next AR at ADDR is not taken for CYCLES cycles
   awhold ADDR CYCLES                    the next AW at ADDR is not taken for CYCLES cycles
   whold ADDR CYCLES                     the data of the next write burst at ADDR is not taken for
@@ -351,6 +357,8 @@ class Case:
         for action in job.get("actions", []):
             if action["kind"] == "corrupt":
                 corrupt.setdefault(action["array"], set()).add(action["index"])
+        if "read_hold" in job and self.read_hold(job["read_hold"], seq, want, plan, n, batch, bases):
+            return
 
         # FIRST FAILING PASS
         for number, plan_pass in enumerate(plan):
@@ -376,6 +384,37 @@ class Case:
         self.emit_values("expect", f"{seq} {dst:x}", result.dst)
         if six_step:
             self.emit_values("expect", f"{seq} {scratch:x}", result.scratch)
+
+    def read_hold(self, hold, seq, want, plan, n, batch, bases):
+        """Emits a read data hold that starts once AFTER elements of the pass are requested, and
+        is true when its error beats land, so that the outcome is the first of them in read order."""
+        array = hold.get("array", "src")
+        number = next(i for i, plan_pass in enumerate(plan)
+                      if plan_pass.name == hold.get("pass", plan[0].name))
+        plan_pass = plan[number]
+        if plan_pass.reads != array:
+            raise ValueError(f"pass {plan_pass.name} does not read {array}")
+        order = list(nm.read_order(plan_pass, n, batch))
+        if plan_pass.kind == "transform":
+            burst = 16
+        else:
+            burst = nm.tile_shape(plan_pass.rows, plan_pass.row_size)[1]
+        if len(order) < burst or (1 << n) % burst:
+            raise ValueError("read hold in a pass with bursts shorter than its rows")
+        position = hold["after"] - 1
+        start = order[position - position % burst]
+        base = bases[array]
+        lo, hi = hold.get("range", [0, len(order)])
+        resp = RESP[hold["resp"]] if "resp" in hold else 0
+        self.emit("rhold", f"{base + start * ELEM_BYTES:x}", hold.get("nth", 1), hold["cycles"], resp,
+                  f"{base + lo * ELEM_BYTES:x}", f"{base + hi * ELEM_BYTES:x}")
+        if not hold.get("lands", True) or not resp:
+            self.emit("drainorder", seq, f"{base:x}", 0)
+            return False
+        self.emit_values("drainorder", f"{seq} {base:x}", [i for i in order if lo <= i < hi])
+        want.update(status="BAD_INPUT" if number == 0 else "BUFFER_ERROR", reason="BUS_ERROR",
+                    passes=number + 1, **{"pass": PASS_CODE[plan_pass.name]})
+        return True
 
     def record(self, seq, want, job):
         word0 = STATUS[want["status"]] | REASON[want["reason"]] << 4 | want["pass"] << 8

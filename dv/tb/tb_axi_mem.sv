@@ -52,6 +52,7 @@ module tb_axi_mem
     int unsigned              len;
     int unsigned              beat;
     longint unsigned          due;
+    longint unsigned          accepted;  // cycle of the address handshake
   } burst_t;
 
   typedef struct {
@@ -194,6 +195,67 @@ module tb_axi_mem
     return extra;
   endfunction
 
+  // READ DATA HOLDS
+  // From the NTH read accepted at ADDR, no read data is sent for CYCLES cycles. A beat in
+  // [LO, HI) of a read accepted before the release and sent after it answers RESP, unless RESP
+  // is OKAY. Such beats are noted in read_hold_hit by beat address.
+  longint unsigned read_hold_addr[MAX_STALLS];
+  int unsigned read_hold_nth[MAX_STALLS];
+  int unsigned read_hold_reads[MAX_STALLS];
+  longint unsigned read_hold_cycles[MAX_STALLS];
+  logic [1:0] read_hold_resp[MAX_STALLS];
+  longint unsigned read_hold_lo[MAX_STALLS];
+  longint unsigned read_hold_hi[MAX_STALLS];
+  longint unsigned read_hold_until[MAX_STALLS];  // release cycle, zero until the hold starts
+  int read_hold_count = 0;
+  bit read_hold_hit[longint unsigned];
+
+  function automatic void add_read_hold(input longint unsigned addr, input int unsigned nth,
+                                        input longint unsigned cycles, input logic [1:0] resp,
+                                        input longint unsigned lo, input longint unsigned hi);
+    if (read_hold_count >= MAX_STALLS) begin
+      $fatal(1, "memory: more than %0d read data holds", MAX_STALLS);
+    end
+    read_hold_addr[read_hold_count]   = addr;
+    read_hold_nth[read_hold_count]    = nth;
+    read_hold_reads[read_hold_count]  = 0;
+    read_hold_cycles[read_hold_count] = cycles;
+    read_hold_resp[read_hold_count]   = resp;
+    read_hold_lo[read_hold_count]     = lo;
+    read_hold_hi[read_hold_count]     = hi;
+    read_hold_until[read_hold_count]  = 0;
+    read_hold_count++;
+  endfunction
+
+  function automatic void start_read_hold(input logic [AXI_ADDR_BITS-1:0] addr);
+    for (int i = 0; i < read_hold_count; i++) begin
+      if (addr != read_hold_addr[i]) continue;
+      read_hold_reads[i]++;
+      if (read_hold_reads[i] != read_hold_nth[i]) continue;
+      read_hold_until[i] = cycle + read_hold_cycles[i];
+      $display("NOTE memory holds all read data from read %0d at %h for %0d cycles, memory cycle %0d",
+               read_hold_reads[i], addr, read_hold_cycles[i], cycle);
+    end
+  endfunction
+
+  function automatic bit read_held();
+    for (int i = 0; i < read_hold_count; i++)
+      if (read_hold_until[i] != 0 && cycle < read_hold_until[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [1:0] read_resp(input longint unsigned accepted,
+                                           input longint unsigned addr);
+    for (int i = 0; i < read_hold_count; i++)
+      if (read_hold_until[i] != 0 && read_hold_resp[i] != RESP_OKAY &&
+          accepted < read_hold_until[i] && cycle >= read_hold_until[i] &&
+          addr >= read_hold_lo[i] && addr < read_hold_hi[i]) begin
+        read_hold_hit[addr>>5] = 1'b1;
+        return read_hold_resp[i];
+      end
+    return resp_at(addr);
+  endfunction
+
   function automatic void restart_peak();
     window_peak = reads.size();
   endfunction
@@ -310,6 +372,8 @@ module tb_axi_mem
         burst.len  = arlen_i;
         burst.beat = 0;
         burst.due  = cycle + latency + stall_of(araddr_i);
+        burst.accepted = cycle;
+        start_read_hold(araddr_i);
         reads.push_back(burst);
         if (reads.size() > outstanding_peak) outstanding_peak = reads.size();
         if (reads.size() > window_peak) window_peak = reads.size();
@@ -344,14 +408,16 @@ module tb_axi_mem
             end
           end
         end
-        if (pick >= 0 && go()) begin
+        if (pick >= 0 && go() && !read_held()) begin
           longint unsigned addr;
+          logic [1:0] resp;
           addr = reads[pick].addr + reads[pick].beat * BEAT_BYTES;
+          resp = read_resp(reads[pick].accepted, addr);
           rvalid_o <= 1'b1;
           rid_o    <= reads[pick].id;
           rdata_o  <= read_beat(addr);
-          rresp_o  <= resp_at(addr);
-          if (resp_at(addr) != RESP_OKAY) error_beats++;
+          rresp_o  <= resp;
+          if (resp != RESP_OKAY) error_beats++;
           rlast_o <= (reads[pick].beat == reads[pick].len);
         end
       end

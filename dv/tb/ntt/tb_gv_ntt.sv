@@ -237,6 +237,13 @@ module tb_gv_ntt;
   string job_setup[int];  // label of its SETUP line
   bit job_done[int];
 
+  // Read order of the pass whose drain meets a read data hold, by job. The record's index is
+  // the first element in that order that the memory answered with the hold's error, and a job
+  // whose hold must land no error lists no element.
+  bit drain_job[int];
+  int drain_seq[$];
+  longint unsigned drain_addr[$], drain_index[$];
+
   // Address ranges of each job, last byte inclusive.
   int region_seq[$];
   bit region_write[$];
@@ -612,6 +619,7 @@ module tb_gv_ntt;
              seq, word[0][3:0], word[0][7:4], word[0][10:8], word[1], {word[3], word[2]}, word[4],
              word[5]);
     if (!job_checked[seq]) return;
+    if (drain_job.exists(seq)) drain_expect(seq);
 
     for (int i = 0; i < REC_CHECKED; i++)
       if (rec_mask[seq][i] && word[i] !== rec_want[seq*REC_CHECKED+i]) bad++;
@@ -643,6 +651,37 @@ module tb_gv_ntt;
     end
     if (status == 0 && rec_want[seq*REC_CHECKED][3:0] == 0) check_arrays(seq);
   endtask
+
+  function automatic void drain_expect(input int seq);
+    int hits = 0;
+    int listed = 0;
+    bit found = 1'b0;
+    longint unsigned lowest = 0;
+    foreach (drain_seq[i]) begin
+      if (drain_seq[i] != seq) continue;
+      listed++;
+      if (!u_harness.u_mem.read_hold_hit.exists(drain_addr[i] >> 5)) continue;
+      hits++;
+      if (!found) rec_want[seq*REC_CHECKED+1] = 32'(drain_index[i]);
+      if (!found || drain_index[i] < lowest) lowest = drain_index[i];
+      found = 1'b1;
+    end
+    if (found)
+      $display("NOTE job %0d: %0d beats answered with an error after the read hold, the first in read order is element %0d, the lowest element %0d",
+               seq, hits, rec_want[seq*REC_CHECKED+1], lowest);
+    else $display("NOTE job %0d: no beat answered with an error after the read hold", seq);
+    if (listed != 0 && !found)
+      mismatch($sformatf("job %0d (%s): no beat of its drain was answered with an error", seq,
+                         job_name[seq]));
+    if (listed == 0) begin
+      foreach (u_harness.u_mem.read_hold_hit[key])
+        if (in_region(seq, key << 5, (key << 5) + BEAT_BYTES - 1, 1'b0)) begin
+          mismatch($sformatf("job %0d (%s): the element at %h was answered with an error after the read hold",
+                             seq, job_name[seq], key << 5));
+          break;
+        end
+    end
+  endfunction
 
   function automatic void check_arrays(input int seq);
     int shown = 0;
@@ -1204,6 +1243,21 @@ module tb_gv_ntt;
         "stall": begin
           code = $fscanf(fd, "%h %d %d", a0, n0, n1);
           u_harness.u_mem.add_stall(a0, n0, n1);
+        end
+        "rhold": begin
+          code = $fscanf(fd, "%h %d %d %d %h %h", a0, n0, n1, n2, a1, count);
+          u_harness.u_mem.add_read_hold(a0, n0, n1, n2[1:0], a1, count);
+        end
+        "drainorder": begin
+          code = $fscanf(fd, "%d %h %d", seq, a0, count);
+          drain_job[seq] = 1'b1;
+          for (longint unsigned i = 0; i < count; i++) begin
+            code = $fscanf(fd, "%h", a1);
+            if (code != 1) finish_test("short drainorder line in the case file");
+            drain_seq.push_back(seq);
+            drain_index.push_back(a1);
+            drain_addr.push_back(a0 + a1 * BEAT_BYTES);
+          end
         end
         "arhold": begin
           code = $fscanf(fd, "%h %d", a0, n0);
