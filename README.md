@@ -38,8 +38,7 @@ and runs the parts of the command with that interpreter, one make call
 each. A run outside `.ci/run` needs the same packages, or
 `make PYTHON=build/venv/bin/python` after a first CI run. Cases listed in
 `dv/tests/known_issues.txt` still run and are reported, but do not fail the
-suite. The list holds one gv_ntt case, ntt_timeout_drain_bad_input (see
-the known issues of gv_ntt).
+suite. The list is empty.
 
 Lint and elab run first, with one job per core. Test, coverage, mutants
 and formal then start side by side, and each runs its own pieces in
@@ -605,7 +604,7 @@ backpressure on 25 percent of cycles on every channel.
 | table setup after a change of shift | 1,547 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of direction and shift | 13,317 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of size, direction and shift | 14,860 cycles | | `make test` (ntt_rate_latency) |
-| table setup for a job like the one before | 73 cycles | | `make test` (ntt_rate_latency) |
+| table setup for a coset job like the one before (the product check) | 73 cycles | | `make test` (ntt_rate_latency) |
 | table setup after reset, layout build (64 bits, SUB_LOG_MAX 6) | 1,414 cycles | | `make test` (ntt_log_max_forward and the other cases at that build) |
 | parameter sweep | 22 of 22 cases passed (9 top-level, 13 of the core testbench) | pass | `make sweep-ntt` |
 | reorder buffer proof (bit reversal at small sizes) | no counterexample to depth 25, with and without a flush, every cover reached, simulation twins passed | | `make formal` |
@@ -677,14 +676,6 @@ These items are open for gv_ntt. Missed targets and checks come first.
   stage hints dropped for lack of memory), so it is not proved, and it has
   not been run on this RTL. The routed netlists of the two units above were
   proved equal to their RTL (`make pnr-ntt-unit-eq-<unit>`).
-- ntt_timeout_drain_bad_input fails and is listed in
-  `dv/tests/known_issues.txt`. A bus error that arrives in the drain after
-  a first attempt timed out leads to a retry, where
-  `doc/ntt_interface.rst` (Requests that meet) ends the job with
-  BAD_INPUT and no retry. The fetch stops checking elements once a pass
-  stops, so the error is met again in the retry, and the job ends with
-  BAD_INPUT and the right index but with retries 1, passes 2 and CNT_RETRY
-  1.
 - The upset campaign's forward job never builds the three h^-1 tables, so
   the campaign does not reach them. ntt_upset_inverse_tables flips a word
   of each of their digits in an inverse coset job.
