@@ -244,19 +244,10 @@ module gv_ntt_desc
         CK_SIZE: begin
           reserved_bad_q <= |reserved_part_q;
           size_bad_q <= n_bad_q || batch_zero_q || ((batch_less_q & size_mask) != '0);
-          for (int a = 0; a < ARRAYS; a++) begin
-            end_low_q[a] <= {1'b0, base[a][CHUNK_BITS-1:0]} + {1'b0, length_low};
-          end
           state_q <= CK_END;
         end
 
         CK_END: begin
-          for (int a = 0; a < ARRAYS; a++) begin
-            end_q[a] <= {
-              end_high(base[a][AXI_ADDR_BITS-1:CHUNK_BITS], end_low_q[a][CHUNK_BITS]),
-              end_low_q[a][CHUNK_BITS-1:0]
-            };
-          end
           state_q <= CK_SPACE;
         end
 
@@ -308,6 +299,21 @@ module gv_ntt_desc
 
         default: state_q <= CK_IDLE;
       endcase
+    end
+  end
+
+  // END ADDRESS REGISTERS
+  always_ff @(posedge clk_i) begin
+    for (int a = 0; a < ARRAYS; a++) begin
+      if (state_q == CK_SIZE) begin
+        end_low_q[a] <= {1'b0, base[a][CHUNK_BITS-1:0]} + {1'b0, length_low};
+      end
+      if (state_q == CK_END) begin
+        end_q[a] <= {
+          end_high(base[a][AXI_ADDR_BITS-1:CHUNK_BITS], end_low_q[a][CHUNK_BITS]),
+          end_low_q[a][CHUNK_BITS-1:0]
+        };
+      end
     end
   end
 
