@@ -5,5 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*gv_curve_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*gv_ntt_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*gv_ntt_field_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*gv_secded_pkg.sv"
-// Assertions disable on the reset net, which Verilator counts as a synchronous use.
-lint_off -rule SYNCASYNCNET
+// The synchronizer's register drives every asynchronous reset. Verilator counts
+// its own shift and the assertions' disable on the reset net as synchronous uses.
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/gv_rst_sync.sv" -match "*u_rst_sync.sync_q'"
