@@ -10,7 +10,11 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
   timeout CYCLES                        PASS_TIMEOUT written before every later phase, from the
                                         pass_timeout of the case or of a phase (decimal); without it
                                         the reset value stays
-  mem LATENCY BP_PERCENT REORDER SEED   memory model behaviour (decimal)
+  mem LATENCY BP_PERCENT REORDER SEED   memory model behaviour (decimal); REORDER 0 keeps read order,
+                                        1 picks among due bursts of different IDs at random each
+                                        beat and 2 does the same from a generator of the memory
+                                        seeded with SEED, which gives the same order in every
+                                        simulator
   memerr LO HI RESP                     beats in [LO, HI) answer RESP (2 SLVERR, 3 DECERR); a case
                                         with a job that maps its arrays gets DECERR lines for every
                                         byte outside the rings and the mapped arrays
@@ -63,13 +67,16 @@ keyword. Numbers are hexadecimal unless noted, and a 256-bit beat is written as
                                         with VALUE; DELAY cycles after
                                         EVENT 0 the first tail write, 1 the descriptor read of SEQ,
                                         2 the first read of pass PASS, 3 its accum_done, 4 the
-                                        last abort
+                                        last abort, 5 the start of its read hold
   scrub CTRL INTERVAL                   SCRUB_CTRL and SCRUB_INTERVAL written before the phase's
                                         first job is posted
   count NAME MIN MAX                    counter change over the phase, MAX -1 for none (decimal)
   stall SEQ ADDR NTH CYCLES             read NTH (from 1) of the burst at ADDR, in job SEQ, returns
                                         its data CYCLES later than the latency (NTH and CYCLES
                                         decimal)
+  hold SEQ PASS KIND NTH CYCLES         the memory starts no read beat for CYCLES cycles from the
+                                        edge after the NTH (from 1) array read request (KIND 0) or
+                                        array read beat (KIND 1) of pass PASS of job SEQ (decimal)
   retries SEQ N                         window retries that the record of job SEQ must give, whatever
                                         its status (decimal)
   run                                   post the phase's jobs and check them as they complete
@@ -102,7 +109,8 @@ ACTIONS = {"abort": 0, "reset": 1, "disable": 2, "scrub": 3, "timeout": 4}
 UPSET_ORIGINS = {"read": 0, "accum": 1, "after": 2, "inversion": 3}
 UPSET_TARGETS = {"bucket": 0, "mul": 1, "landing": 2, "park": 3, "store": 4, "point": 5}
 LANDING_RAMS = {"scalar": 0, "point": 1, "hold": 2, "operand": 3}
-EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4}
+EVENTS = {"start": 0, "desc": 1, "read": 2, "accum": 3, "abort": 4, "hold": 5}
+READ_ORDERS = {False: 0, True: 1, "interleave": 2}
 
 
 def value_of(expr, eng):
@@ -333,7 +341,7 @@ class CaseWriter:
         for name in case.get("sched_events", []):
             self.emit("event", name)
         mem = case.get("memory", {})
-        self.emit("mem", mem.get("latency", 200), mem.get("backpressure", 25), int(mem.get("reorder", True)),
+        self.emit("mem", mem.get("latency", 200), mem.get("backpressure", 25), READ_ORDERS[mem.get("reorder", True)],
                   case.get("seed", 1))
         phases = case.get("phases") or [{"jobs": case["jobs"]}]
         self.resolve_errors(phases)
@@ -519,6 +527,10 @@ class CaseWriter:
             self.emit("rate", seq, job["rate_target"])
         self.write_upsets(seq, job, passes)
         self.write_stalls(seq, job, point_base, scalar_base)
+        for hold in job.get("read_holds", []):
+            kind = int("after_beats" in hold)
+            self.emit("hold", seq, hold.get("pass", 0), kind, hold["after_beats" if kind else "after_reads"],
+                      hold["cycles"])
         if "retries" in job:
             self.emit("retries", seq, job["retries"])
         self.emit("record", seq, f"{mask0:x}", *[f"{beat:064x}" for beat in beats_of(record)])

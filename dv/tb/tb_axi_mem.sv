@@ -104,6 +104,29 @@ module tb_axi_mem
   bit seed_pending = 1'b0;
   int b_pick = 0;
 
+  // READ DATA HOLD AND INTERLEAVE
+  // The testbench sets read_hold to start no read beat until it clears it. With interleave set,
+  // the pick among due bursts of different IDs comes from the memory's own generator instead of
+  // $urandom, so that the beat order is the same in every simulator.
+  bit read_hold = 1'b0;
+  bit interleave = 1'b0;
+  logic [31:0] interleave_state = 32'h1;
+
+  function automatic int interleave_pick(input int pick);
+    int due[$];
+    bit [15:0] seen = '0;
+    foreach (reads[i]) begin
+      if (seen[reads[i].id]) continue;
+      seen[reads[i].id] = 1'b1;
+      if (reads[i].due <= cycle) due.push_back(i);
+    end
+    if (due.size() < 2) return pick;
+    interleave_state ^= interleave_state << 13;
+    interleave_state ^= interleave_state >> 17;
+    interleave_state ^= interleave_state << 5;
+    return due[interleave_state%due.size()];
+  endfunction
+
   // HOST SIDE ACCESS
   function automatic void write_beat(input longint unsigned addr,
                                      input logic [AXI_DATA_BITS-1:0] data);
@@ -344,7 +367,8 @@ module tb_axi_mem
             end
           end
         end
-        if (pick >= 0 && go()) begin
+        if (interleave && !read_hold) pick = interleave_pick(pick);
+        if (pick >= 0 && go() && !read_hold) begin
           longint unsigned addr;
           addr = reads[pick].addr + reads[pick].beat * BEAT_BYTES;
           rvalid_o <= 1'b1;

@@ -381,6 +381,7 @@ module tb_gv_msm;
   localparam int EV_READ = 2;
   localparam int EV_ACCUM = 3;
   localparam int EV_ABORT = 4;
+  localparam int EV_HOLD = 5;
 
   typedef struct {
     int kind;
@@ -853,12 +854,57 @@ module tb_gv_msm;
 
 `endif
 
+  // READ HOLDS
+  // A hold stops every read beat of the memory from the edge after the NTH array read request
+  // (by_beats clear) or the NTH array read beat of pass PASS of job SEQ, for CYCLES cycles. The
+  // memory's flag is set with a nonblocking write, so that the memory sees it at the same edge in
+  // every simulator, and a beat that the memory starts at that edge still goes out.
+  typedef struct {
+    int seq;
+    int pass;
+    bit by_beats;
+    int nth;
+    int cycles;
+    bit done;
+  } read_hold_t;
+
+  read_hold_t read_holds[$];
+  int pass_array_reads = 0;  // array read requests of the running pass
+  int pass_array_beats = 0;
+  bit read_held = 1'b0;
+  longint unsigned read_hold_end = 0;
+
+  function automatic bit read_hold_due(input bit by_beats);
+    foreach (read_holds[i]) begin
+      if (read_holds[i].done || read_holds[i].seq != current_seq ||
+          read_holds[i].pass != job_pass || read_holds[i].by_beats != by_beats ||
+          read_holds[i].nth != (by_beats ? pass_array_beats : pass_array_reads))
+        continue;
+      read_holds[i].done = 1'b1;
+      read_held = 1'b1;
+      read_hold_end = cycle + read_holds[i].cycles;
+      $display("NOTE memory holds every read beat after array read %0d and beat %0d of job %0d pass %0d for %0d cycles, cycle %0d",
+               pass_array_reads, pass_array_beats, current_seq, job_pass, read_holds[i].cycles,
+               cycle);
+      host_event(EV_HOLD, current_seq, job_pass);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // PASS MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
+      if (read_held && cycle >= read_hold_end) begin
+        read_held = 1'b0;
+        u_harness.u_mem.read_hold <= 1'b0;
+        $display("NOTE memory answers the held reads, cycle %0d", cycle);
+      end
       if (u_harness.m_arvalid && !pass_read_seen &&
           (u_harness.m_arid == ID_SCALAR || u_harness.m_arid == ID_POINT)) begin
         pass_read_seen = 1'b1;
+        pass_array_reads = 0;
+        pass_array_beats = 0;
         pass_first_read = cycle;
         in_reduce = 1'b0;
         pass_upset = 1'b0;
@@ -897,9 +943,16 @@ module tb_gv_msm;
           in_reduce = 1'b0;
         end else if (current_seq >= 0) begin
           arrays_read[current_seq] = 1'b1;
+          pass_array_reads++;
+          if (read_hold_due(1'b0)) u_harness.u_mem.read_hold <= 1'b1;
           if (job_reads[current_seq] == 0)
             mismatch($sformatf("job %0d reads an array at %h", current_seq, u_harness.m_araddr));
         end
+      end
+      if (u_harness.m_rvalid && u_harness.m_rready && u_harness.m_rid != ID_DESC &&
+          pass_read_seen) begin
+        pass_array_beats++;
+        if (read_hold_due(1'b1)) u_harness.u_mem.read_hold <= 1'b1;
       end
       if (u_harness.m_awvalid && u_harness.m_awready) begin
         reduce_close("record");
@@ -926,6 +979,8 @@ module tb_gv_msm;
       pass_read_seen = 1'b0;
       in_reduce = 1'b0;
       reduce_open = 1'b0;
+      read_held = 1'b0;
+      u_harness.u_mem.read_hold <= 1'b0;
     end
   end
 
@@ -1564,6 +1619,8 @@ module tb_gv_msm;
         "mem": begin
           code = $fscanf(fd, "%d %d %d %d", d[0], d[1], d[2], d[3]);
           u_harness.u_mem.configure(d[0], d[1], d[2] != 0, d[3]);
+          u_harness.u_mem.interleave = d[2] == 2;
+          u_harness.u_mem.interleave_state = d[3] | 1;
         end
         "memerr": begin
           code = $fscanf(fd, "%h %h %d", lo, hi, resp);
@@ -1651,6 +1708,14 @@ module tb_gv_msm;
           if (code != 4) finish_test("bad stall line in the case file");
           u_harness.u_mem.add_stall(addr, n[0], n[1]);
         end
+        "hold": begin
+          read_hold_t hold;
+          code = $fscanf(fd, "%d %d %d %d %d", hold.seq, hold.pass, n[0], hold.nth, hold.cycles);
+          if (code != 5) finish_test("bad hold line in the case file");
+          hold.by_beats = n[0] != 0;
+          hold.done = 1'b0;
+          read_holds.push_back(hold);
+        end
         "retries": begin
           code = $fscanf(fd, "%d %d", seq, n[0]);
           job_retries[seq] = n[0];
@@ -1695,6 +1760,10 @@ module tb_gv_msm;
           $display("NOTE ECC words corrected %0d, uncorrectable %0d", value, d[0]);
           $display("NOTE reads in flight peaked at %0d", u_harness.u_mem.outstanding_peak);
           if (drops_due != 0) mismatch($sformatf("%0d responses were never hidden", drops_due));
+          foreach (read_holds[i])
+            if (!read_holds[i].done)
+              mismatch($sformatf("the read hold of job %0d pass %0d was never reached",
+                                 read_holds[i].seq, read_holds[i].pass));
           sched_events_check();
           read_pairs_check();
           finish_test("");
