@@ -96,14 +96,12 @@ def run_case(path, case, out, group_dir, built, timeout):
             (group_dir / "coverage.dat").rename(data)
 
     lines = [line.strip() for line in (work / "run.log").read_text(errors="replace").splitlines()]
-    passed = code == 0 and any(line in run_tests.PASS_MARKS for line in lines)
-    passed = passed and not any(line.startswith("TEST FAILED") for line in lines)
-    detail = next((line for line in lines if line.startswith(("TEST FAILED", "FAIL", "%Error", "Error"))), "")
+    passed, detail = run_tests.judge(code, lines)
     problem = check_data(data)
     if problem:
-        return name, "DATA", f"{problem} ({detail or f'exit {code}'})", seconds, cpu
+        return name, "DATA", f"{problem} ({detail})", seconds, cpu
     if not passed:
-        return name, "FAIL", detail or f"exit {code}, no pass line", seconds, cpu
+        return name, "FAIL", detail, seconds, cpu
     return name, "PASS", "", seconds, cpu
 
 

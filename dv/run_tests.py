@@ -159,6 +159,21 @@ def simulate(cmd, handle, timeout, folder=None, env=None):
     return None if expired.is_set() else process.returncode, usage.ru_utime + usage.ru_stime
 
 
+def judge(code, lines):
+    """Passes a run that exited 0, printed a pass line and printed no failure.
+
+    Verilator prints a failed assertion as "[time] %Error: ..." and still exits 0, so that mark
+    fails a run wherever it stands in the line.
+    """
+    failed = [line for line in lines if line.startswith("TEST FAILED") or "%Error" in line]
+    passed = code == 0 and any(line in PASS_MARKS for line in lines) and not failed
+    detail = failed[0] if failed else next(
+        (line for line in lines if line.startswith(("FAIL", "Error", "ERROR"))), "")
+    if not passed and not detail:
+        detail = f"exit {code}, no pass line"
+    return passed, detail
+
+
 def run_case(path, case, out, simulator, timeout):
     work = out / case["name"]
     work.mkdir(parents=True, exist_ok=True)
@@ -173,13 +188,8 @@ def run_case(path, case, out, simulator, timeout):
         code, cpu = simulate(cmd, handle, timeout)
         if code is None:
             return case["name"], False, f"no result within {timeout} s", time.time() - start, cpu
-    text = log.read_text(errors="replace")
-    lines = [line.strip() for line in text.splitlines()]
-    passed = code == 0 and any(line in PASS_MARKS for line in lines)
-    passed = passed and not any(line.startswith("TEST FAILED") for line in lines)
-    detail = next((line for line in lines if line.startswith(("TEST FAILED", "FAIL", "%Error", "Error"))), "")
-    if not passed and not detail:
-        detail = f"exit {code}, no pass line"
+    lines = [line.strip() for line in log.read_text(errors="replace").splitlines()]
+    passed, detail = judge(code, lines)
     return case["name"], passed, detail, time.time() - start, cpu
 
 
