@@ -267,7 +267,7 @@ results.
 | 96 | 10 | 256 | 800 | `make lint`, `make elab`, `make synth-f96`, `make pnr` (the layout build `syn/gv_msm_f96.sv`, and netlist_f96 on its netlist) |
 | 96 | 13 | 256 | 800 | `make test` (1) |
 | 96 | 16 | 64 | 224 | `make sweep` (1) |
-| 64 (TOY64) | 8 | 16 | 80 | `make test` (95 and the 6 register cases) |
+| 64 (TOY64) | 8 | 16 | 80 | `make test` (97 and the 6 register cases) |
 | 64 | 8 | 64 | 224 | `make test` (1, adder_output_stall) |
 | 64 | 8 | 16 | 24 | `make test` (1, store_full_small) |
 | 64 | 10 | 64 | 224 | `make test` (1) |
@@ -312,8 +312,8 @@ release 1.0 under Measured results.
 
 ### Measured results
 
-Every figure below was measured by the make target in its last column, on
-the RTL of this release (the runs of release 1.0 below). Rates follow the
+Every figure below was measured by the make target in its last column.
+The runs of release 1.0 below say on which tree each was measured. Rates follow the
 definitions in `doc/interface.rst` (a pass after the job's first pass, 200
 cycles of memory latency, backpressure on 25 percent of cycles on every
 channel).
@@ -336,12 +336,12 @@ channel).
 | planted faults | 30 of 30 killed, none waived, every fault found by its line text | at most 2 waived | `make mutants` |
 | scheduler proofs at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), progress properties to depth 20 in a fair environment, every cover reached, simulation twins passed | | `make formal` |
 | SEC-DED decoder proof | proved unbounded, by k-induction at depth 4, twin passed, in the release runs. `make formal` now checks the decoder's three-stage code path at depth 4 from an unconstrained register state, and the k-induction task runs in `bash dv/formal/run.sh --prove`, which has not been run since | | `make formal` |
-| full size synthesis, ASAP7 slow corner, 2,500 ps | 990,363 cells, 449,372 um^2, worst slack +45 ps | no negative slack | `make synth` |
-| 96-bit layout build synthesis, same corner and clock | 367,244 cells, 105,064 um^2, worst slack +109 ps | no negative slack | `make synth-f96` |
+| full size synthesis, ASAP7 slow corner, 2,500 ps | 1,010,311 cells (163,896 registers), 451,058 um^2, worst slack +8.7 ps | no negative slack | `make synth` |
+| 96-bit layout build synthesis, same corner and clock | 367,490 cells (71,789 registers), 105,052 um^2, worst slack +69.1 ps | no negative slack | `make synth-f96` |
 | 96-bit layout, whole build | not closed. The release run's router was killed for lack of memory after six iterations with 14,118 violations (see Layout) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
-| equivalence of the synthesized 96-bit netlist to the RTL | proved (384 s, one clock, without the check of glitches and clock crossings) by a second run of its step, `make pnr-eq-synth`, after the run inside `make pnr` gave no answer at 2,610 s on the loaded machine | proof | `make pnr` |
+| equivalence of the synthesized 96-bit netlist to the RTL | proved in 317 s at four threads, with one clock and without the check of glitches and clock crossings, 189 macros compared at their pins | proof | `make pnr-eq-synth` (a step of `make pnr`) |
 | equivalence of the routed 96-bit netlist | not run, there is no routed netlist | proof | `make pnr` |
-| gate-level run of the synthesized 96-bit netlist | netlist_f96 passed, and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr` |
+| gate-level run of the synthesized 96-bit netlist | netlist_f96 passed, and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr-gate-test`, `make pnr-gate-reset` (steps of `make pnr`) |
 
 `make upsets` ran on the release RTL with eight jobs on the loaded machine
 and was stopped after 811 of its 1,000 trials, for lack of time before the
@@ -360,21 +360,27 @@ has not been run with it.
 
 #### Runs of release 1.0
 
-The RTL of this release was frozen at commit 2288651, and later commits
-change only the testbench, the cases and the documents. `make synth`,
-`make synth-f96`, `make pnr`, `make upsets`, `make sweep` and the reduction
-upset plan ran on a clean clone of that commit. The CI set (`.ci/run`: lint,
-test, elab, coverage, formal and mutants) ran on a clean clone of commit
-a05c601, on this machine's eight cores shared with the other release runs (load
-average 20 to 50). It passed lint, test (the model's self-tests, 138 `ci`
-cases and the 20-trial slice) and elab, and then failed in coverage: the
-cover point padd_meta_corrected was no longer reached, because the stop on
-a unit error flushes a pass before the adder's corrected metadata reaches
-its output. The case upset_padd_out_meta (commit 68f176d, testbench and
-case only) flips the metadata where the result leaves and reaches it. It
-passed in both simulators in the worktree where it was written, and
-`make coverage` then passed on a clean clone of 68f176d. `make formal mutants` passed on the clone of a05c601 after the
-failed coverage run. The whole command was not run again in one go.
+The release was handed over with the RTL of commit 2288651. Later commits
+changed gv_msm's sources and file list: `rtl/lib/gv_fmul_step.sv` (two
+generate branches and the BIT_ROWS parameter, both off in gv_msm),
+`rtl/lib/gv_fmul_core.sv`, the new `rtl/lib/gv_secded_pkg.sv` with the
+Hsiao tables moved out of `rtl/reduce/gv_reduce_pkg.sv`,
+`gv_secded_enc.sv`, `gv_secded_dec.sv` and `rtl/gv_msm.f`, as these units
+moved to `rtl/lib` for gv_ntt. The multiplier requests of the on-curve
+check (`rtl/ingest/gv_ingest_curve.sv`) and of the reduction
+(`rtl/reduce/gv_reduce_engine.sv`) were then changed to stay valid through
+a flush until the multiplier takes them, as `doc/architecture.rst` (Pass
+control) requires.
+
+`make synth`, `make synth-f96`, the equivalence check of the synthesized
+96-bit netlist (`make pnr-eq-synth`) and both gate-level runs
+(`make pnr-gate-test`, `make pnr-gate-reset`) ran on commit 7e2d87b, whose
+RTL, constraints and layout settings are those of the shipped tree, and
+their rows give those runs. The rows of `make test`, `make coverage`,
+`make mutants` and `make formal` come from the test command's run on the
+shipped tree (see Building and testing). `make upsets`, `make sweep` and the
+reduction upset plan last ran on a clean clone of 2288651 and have not run
+on the shipped tree.
 
 #### Layout
 
@@ -459,6 +465,17 @@ Weak points of the fault handling:
 - The scrub write-back race (a bucket write between a scrub read and its
   write-back) is only hit by chance in the scrubbing cases, and the
   testbench cannot see whether a scrub write-back was dropped.
+- The reduction's single-inversion request to the inverter and its bucket
+  fetches are dropped by a flush, as both ends of each are flushed, but the
+  reduction's own handshake checks of these requests stay on during a
+  flush. A request that waits as a flush begins would fail them in
+  simulation, with no effect on the data. No case has reached it, 30 aborts
+  placed through a reduction among them (by reasoning).
+- When a flush times out while the on-curve check's multiplier request is
+  held, the multiplier can take the request after the flush ends, and its
+  result then fails the on-curve check's result assertion in simulation.
+  The job has already ended with `PERM_FAULT`, and the next job flushes
+  again before its first pass (by reasoning, no case hangs a unit there).
 - After a landing parity error on an element that is itself off the curve,
   while a later element is also bad, the job is refused with the later
   element's index. `doc/interface.rst` states this.
@@ -476,6 +493,21 @@ Weak points of the verification:
 - No case flips a bit of the scheduler's lookup contexts, queues, free list
   or busy bits, or two bits of one adder metadata word.
 - CNT_TIMEOUT saturation is not tested, because it needs 2^32 time-outs.
+- An on-curve request that waits for the multiplier as a flush begins is
+  reached in only 4 of the 17 first-pass time-outs of
+  timeout_curve_request_hold and timeout_curve_request_sweep, and only with
+  read beats of the two IDs interleaved (`"reorder": "interleave"`). No other client of the multiplier is shown
+  waiting at a flush by a case.
+- The memory model has two read-data holds, one that the gv_msm testbench
+  sets on an event of a pass and one that the gv_ntt cases arm from the
+  Nth read at an address.
+- No check of the tool flow finds a register that is assigned in a block
+  with an asynchronous reset but left out of its reset branch: Verilator,
+  slang and the synthesis lint all pass such a register. A search of the
+  sources and of the elaborated design found none in either block. The
+  SYNCASYNCNET waiver of `rtl/lint.vlt` covers the reset synchronizer's
+  register, which drives every reset, so a later synchronous use of that
+  reset would be waived with it.
 
 ## gv_ntt
 
@@ -576,18 +608,26 @@ cases of `dv/tests/cases` at that build.
 
 | FIELD_BITS | SUB_LOG_MAX | built or run by |
 | --- | --- | --- |
-| 255 (default) | 12 (default) | `make lint`, `make elab`, `make synth-ntt-units`, `make test` (8, two of them of the core testbench), `make rate-ntt` (1), `make sweep-ntt` (1, a longer core testbench case) |
+| 255 (default) | 12 (default) | `make lint`, `make elab`, `make synth-ntt-units`, `make test` (10, two of them of the core testbench), `make rate-ntt` (1), `make sweep-ntt` (1, a longer core testbench case) |
 | 255 | 6 | `make test` (1), `make sweep-ntt` (2) |
 | 128 | 6 to 11 | `make sweep-ntt` (top level at 6, 8 and 10, the core testbench at 7 to 11) |
 | 128 | 7 | `make upsets-ntt` and the 20-trial slice in `make test` (ntt_upset_campaign) |
 | 96 | 7 to 12 | `make sweep-ntt` (top level at 7, 9 and 12, the core testbench at 7 to 11) |
 | 64 | 11, 12 | `make test` (1 at 12), `make sweep-ntt` (top level at 11 and 12, the core testbench at 12) |
-| 64 | 6 | `make test` (97, two of them of the core testbench), `make coverage` (57 of them), and as the layout build `syn/gv_ntt_f64.sv`, `make lint`, `make elab`, `make synth-ntt-f64`, `make pnr-ntt` (netlist_ntt_f64 on its netlist) |
+| 64 | 6 | `make test` (103, two of them of the core testbench), `make coverage` (57 of them), and as the layout build `syn/gv_ntt_f64.sv`, `make lint`, `make elab`, `make synth-ntt-f64`, `make pnr-ntt` (netlist_ntt_f64 on its netlist) |
 
 ### Measured results
 
-The figures below are those of the current RTL, measured by the make target
-in the last column. Rates and latency follow the definitions in
+The figures below were measured by the make target in the last column.
+The rows of `make test`, `make coverage`, `make mutants` and `make formal`
+come from the test command's run on the shipped tree (see Building and
+testing), and the synthesis and gate-level rows from commit 7e2d87b, whose
+RTL is that of the shipped tree. `make rate-ntt`, `make sweep-ntt` and
+`make upsets-ntt` last ran on an earlier RTL, before the drain check of a
+failed first attempt (`rtl/ntt/gv_ntt_fetch.sv`, `gv_ntt_fetch_land.sv`,
+`gv_ntt_job.sv`, `gv_ntt_host.sv` and `gv_ntt.sv`) and the move of the
+descriptor checker's end addresses out of its reset block
+(`rtl/ntt/gv_ntt_desc.sv`). Rates and latency follow the definitions in
 `doc/ntt_interface.rst` (Measurement definitions), at the default build, on
 the second of two identical jobs, with 200 cycles of memory latency and
 backpressure on 25 percent of cycles on every channel.
@@ -616,7 +656,7 @@ backpressure on 25 percent of cycles on every channel.
 | planted faults | 29 of 30 killed, N24 proved equivalent by eqy (`dv/mutants/gv_ntt_check.eqy`), none waived | at most 2 waived | `make mutants` |
 | upsets, 20-trial slice of the campaign | 20 correct results (13 corrected, 6 retried, 1 masked), no escape | 99 percent correct | `make test` (`make test-upsets-ntt`) |
 | upsets, full campaign of 1,000 trials (128 bits, SUB_LOG_MAX 7) | 1,000 correct results: 596 corrected, 287 retried, 36 with a factor table rebuilt, 81 masked (the flipped word was never read, or was written again first, so no counter moved), none flagged, no escape, no trial without a result. 46 places drawn, the three h^-1 tables left out (see the known issues) | at least 99 percent correct, the rest flagged, every escape printed | `make upsets-ntt` |
-| layout build synthesis (64 bits, SUB_LOG_MAX 6), ASAP7 slow corner, 2,500 ps | 398,466 cells (67,947 registers), 76,760 um^2 with the macros, 70 register-file macros (66 of 128x64, 4 of 64x64, 557,056 bits), worst slack +39.4 ps | no negative slack | `make synth-ntt-f64` |
+| layout build synthesis (64 bits, SUB_LOG_MAX 6), ASAP7 slow corner, 2,500 ps | 397,989 cells (67,949 registers), 76,688 um^2 with the macros, 70 register-file macros (66 of 128x64, 4 of 64x64, 557,056 bits), worst slack +5.6 ps | no negative slack | `make synth-ntt-f64` |
 | gate-level run of the synthesized layout build | netlist_ntt_f64 passed (a 2^6 forward job and a 2^7 inverse coset job in five passes), and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr-ntt-gate-test`, `make pnr-ntt-gate-reset` |
 
 The setup times are read from PERF_SETUP, which the cases print after
@@ -634,12 +674,12 @@ included.
 
 | unit | cells | area | macro bits | worst slack | measured by |
 | --- | --- | --- | --- | --- | --- |
-| gv_ntt_core | 2,642,596 | 515,277 | 3,932,416 (470 of 128x64, 10 of 64x64, 28 of 32x46) | +44.2 ps | `make synth-gv_ntt_core` |
+| gv_ntt_core | 2,642,463 | 515,266 | 3,932,416 (470 of 128x64, 10 of 64x64, 28 of 32x46) | +44.8 ps | `make synth-gv_ntt_core` |
 | gv_ntt_scale | 1,403,472 | 226,247 | 737,280 (90 of 128x64) | +28.3 ps | `make synth-gv_ntt_scale` |
 | gv_ntt_check | 450,640 | 131,545 | 1,976,384 (240 of 128x64, 7 of 32x46) | +29.4 ps | `make synth-gv_ntt_check` |
-| gv_ntt_setup | 21,732 | 3,418 | none | +342.0 ps | `make synth-gv_ntt_setup` |
-| gv_ntt_fetch | 14,296 | 6,486 | 122,880 (15 of 128x64) | +418.0 ps | `make synth-gv_ntt_fetch` |
-| gv_ntt_host | 14,134 | 2,128 | none | +253.6 ps | `make synth-gv_ntt_host` |
+| gv_ntt_setup | 21,763 | 3,419 | none | +201.1 ps | `make synth-gv_ntt_setup` |
+| gv_ntt_fetch | 14,295 | 6,485 | 122,880 (15 of 128x64) | +385.5 ps | `make synth-gv_ntt_fetch` |
+| gv_ntt_host | 14,224 | 2,135 | none | +268.4 ps | `make synth-gv_ntt_host` |
 | gv_ntt_store | 11,546 | 12,949 | 327,680 (40 of 128x64) | +22.5 ps | `make synth-gv_ntt_store` |
 | gv_ntt_xpose | 8,617 | 6,809 | 163,840 (20 of 128x64) | +213.5 ps | `make synth-gv_ntt_xpose` |
 
@@ -660,22 +700,28 @@ These items are open for gv_ntt. Missed targets and checks come first.
   loads) and the pass configuration's scaling and transpose selects (about
   770), both registered at their source, by reading the RTL.
 - The layout build has not been laid out whole (`make pnr-ntt` was not
-  run). Two of its units were laid out alone from `syn/ntt/config.mk`:
-  gv_ntt_fetch (every net routed, setup and hold slack positive at both
-  corners) and gv_ntt_xpose both ended with router violations, 22 and 26,
-  at the pin edges of the `fakeregfile_128x64` macros
-  (`make pnr-ntt-unit-<unit>`), on the RTL before this version's changes.
-  In that macro's abstract the signal pins end 0.024 um from its own M4
+  run). Two of its units were laid out alone from `syn/ntt/config.mk` on
+  commit 7e2d87b (`make pnr-ntt-unit-gv_ntt_fetch`,
+  `make pnr-ntt-unit-gv_ntt_xpose`), and both fail the layout check on
+  router violations at the pin edges of the `fakeregfile_128x64` macros.
+  gv_ntt_fetch routed every net and left 3 violations (two end-of-line
+  keep-outs and one end-of-line spacing), with setup slack of +805 ps at
+  WC and +1,278 ps at BC and hold slack of +68.6 ps at WC and +15.2 ps at
+  BC. gv_ntt_xpose left 26 (14 end-of-line keep-outs, 5 cut spacings, 3
+  shorts, 2 metal spacings and 2 end-of-line spacings), and its final
+  report step stopped on the shorts, so it has no timing after route. In
+  that macro's abstract the signal pins end 0.024 um from its own M4
   supply straps, and `syn/ntt/config.mk` moves each macro onto the M5
-  track pitch after placement, which removed most violations but not all.
-  The RAM wrapper picks the macro shape itself, so another shape would be a
-  change of `gv_ram_1r1w`, which gv_msm shares.
+  track pitch after placement, which removes most violations but not all.
+  The RAM wrapper picks the macro shape itself, so another shape would be
+  a change of `gv_ram_1r1w`, which gv_msm shares. The routed netlists of
+  both units were proved equal to their RTL
+  (`make pnr-ntt-unit-eq-<unit>`).
 - The equivalence check of the synthesized layout build
-  (`make pnr-ntt-eq-synth`) gave no answer (exit 2 after 2,319 s, on the
-  RTL before this version's changes, on a loaded machine with the check's
-  stage hints dropped for lack of memory), so it is not proved, and it has
-  not been run on this RTL. The routed netlists of the two units above were
-  proved equal to their RTL (`make pnr-ntt-unit-eq-<unit>`).
+  (`make pnr-ntt-eq-synth`) gave no answer (exit 2 after 2,319 s, on an
+  earlier RTL, on a loaded machine with the check's stage hints dropped
+  for lack of memory), so it is not proved, and it has not been run on the
+  shipped tree.
 - The upset campaign's forward job never builds the three h^-1 tables, so
   the campaign does not reach them. ntt_upset_inverse_tables flips a word
   of each of their digits in an inverse coset job.
@@ -718,3 +764,11 @@ shows as a failure:
 - The port checker of the write barrier takes one design signal, the pass
   start, because the ports do not show where a pass begins.
 - No case places a ring across a 4 GB boundary.
+- The memory model answers a write 9 cycles after its last beat, so no case
+  reaches the tight point of the abort bound at the end of a job (an abort
+  whose handshakes come 74 cycles after the last data write response, which
+  the bound allows only when that response comes one cycle after the last
+  beat). ntt_abort_end_bound checks the drop at 74 cycles.
+- When an abort and bad input both come in the drain of a failed first
+  attempt, the outcome is fixed only for an abort that takes effect before
+  the bad element's read beat. No case places the abort after the beat.
