@@ -110,20 +110,25 @@ and no single case sets it.
 
 Coverage of gv_msm is measured on the cases that carry the suite `cov`
 (`make coverage-msm`). We chose them from three runs of `dv/coverage.py`
-on this commit's RTL that together took every `ci` case (the run that
+on an earlier RTL, before the flush hold of the multiplier requests, that
+together took every `ci` case (the run that
 `make coverage-msm-all` makes in one go), by greedy set cover on the points of `rtl/` that each case
 hit, weighed by the case's processor time and, for the first case taken
 from a build, by that of the build. The 27 cases below, in 9 of the 27
-builds, hit every one of the 1,771 points that the 139 cases hit together.
-Both give 96.6 percent of the lines (835 of 864), 97.8 percent of the
-branches (931 of 952) and 5 of 5 cover points, so the figures of
-`make coverage-msm` are those of the whole suite. Every other case, and
+builds, hit every one of the 1,771 points that the 139 cases hit together,
+so on that RTL the figures of `make coverage-msm` were those of the whole
+suite. On the shipped tree `make coverage-msm` gives 96.6 percent of the
+lines (834 of 863), 97.8 percent of the branches (931 of 952) and 5 of 5
+cover points. The flush hold and the two cases added with it
+(timeout_curve_request_hold and timeout_curve_request_sweep) have not been
+through `make coverage-msm-all`, so it is not known whether the 27 cases
+still reach all that the whole suite reaches. Every other case, and
 every parameter set that coverage leaves out (BLS12-381 among them), keeps
 running in `make test` in the simulator, with all its checks.
 
 | build | cases under coverage |
 | --- | --- |
-| `tb_gv_msm`, TOY64, 8-bit windows, batches of 16 | 15 of its 95 cases |
+| `tb_gv_msm`, TOY64, 8-bit windows, batches of 16 | 15 of its 97 cases |
 | `tb_gv_msm`, TOY64, 8-bit windows, batches of 64 | adder_output_stall |
 | `tb_gv_msm`, TOY64, 8-bit windows, a 24-deep store | store_full_small |
 | `tb_gv_msm`, TOY64, 3-bit windows, batches of 4 | sweep_toy64_w3_b4 |
@@ -332,7 +337,7 @@ channel).
 | upsets, full campaign | stopped after 811 of 1,000 trials: 808 correct sums (483 corrected, 325 retried), 3 without a result within the script's wall-clock limit (see below), 0 flagged, no escape | 99 percent correct | `make upsets` |
 | upsets on each reduction result of a doubling window (64 bits) | 199 correct sums (8 corrected, 191 retried), no escape | | `python3 dv/upsets.py --plan reduce` |
 | parameter sweep | 13 of 13 cases passed | pass | `make sweep` |
-| line and branch coverage of `rtl/` | 97.1 percent of lines, 97.8 percent of branches, 5 of 5 cover points, none waived | 90 percent, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` outside `rtl/ntt` | 96.6 percent of lines (834 of 863), 97.8 percent of branches (931 of 952), 5 of 5 cover points, on the 27 `cov` cases, no cover point waived and the exclusions in `dv/coverage_waivers.txt` | 90 percent, every cover point | `make coverage` |
 | planted faults | 30 of 30 killed, none waived, every fault found by its line text | at most 2 waived | `make mutants` |
 | scheduler proofs at 3-bit windows, batches of 4 | no counterexample to depth 20 (24 in a narrowed environment), progress properties to depth 20 in a fair environment, every cover reached, simulation twins passed | | `make formal` |
 | SEC-DED decoder proof | proved unbounded, by k-induction at depth 4, twin passed, in the release runs. `make formal` now checks the decoder's three-stage code path at depth 4 from an unconstrained register state, and the k-induction task runs in `bash dv/formal/run.sh --prove`, which has not been run since | | `make formal` |
@@ -635,9 +640,9 @@ backpressure on 25 percent of cycles on every channel.
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
 | forward coset transform of 2^16 points (five passes) | 0.7395 elements per cycle | at least 0.6 | `make rate-ntt` (ntt_rate_forward_2_16) |
-| batch of 16 inverse transforms of 2^12 points (one pass) | 0.6592 elements per cycle | at least 0.6 | `make test` (ntt_rate_batch_inverse) |
+| batch of 16 inverse transforms of 2^12 points (one pass) | 0.6595 elements per cycle | at least 0.6 | `make test` (ntt_rate_batch_inverse) |
 | reads in flight, peak | 24 bursts of 512 bytes | at least 16 | `make test` (ntt_rate_batch_inverse) |
-| inverse coset transform of 2^12 points after a job of the same size, direction and shift | 16,107 cycles | at most 18,384 (4 * 2^12 + 2,000) | `make test` (ntt_rate_latency) |
+| inverse coset transform of 2^12 points after a job of the same size, direction and shift | 16,080 cycles | at most 18,384 (4 * 2^12 + 2,000) | `make test` (ntt_rate_latency) |
 | table setup after reset | 5,776 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of size | 7,140 cycles | | `make test` (ntt_rate_latency) |
 | table setup after a change of direction | 8,614 cycles | | `make test` (ntt_rate_latency) |
@@ -652,7 +657,7 @@ backpressure on 25 percent of cycles on every channel.
 | landing buffer proof (64-bit elements, all 24 slots of up to 16 beats, two IDs answering in any order) | no counterexample to depth 16 for the read order, the last element, the flush and the code, and to depth 12 for the bad-element marker and its index, every cover reached, simulation twins passed | | `make formal` |
 | write buffer proof (64-bit elements, all 1,024 entries, passes of up to 63 elements, transform and transpose bursts) | no counterexample to depth 20 for the beat order and burst framing, 16 for the burst addresses and lengths, and 22 for the written flag against the write responses, write errors and the code, every cover reached, simulation twins passed | | `make formal` |
 | write barrier and buffer rules at the AXI port | no violation in any top-level case | pass | `make test` (`dv/tb/ntt/tb_ntt_invariants.sv`, bound into every `ntt` case) |
-| line and branch coverage of `rtl/ntt` and of the `rtl/lib` files of its build | 99.1 percent of lines (663 of 669), 99.3 percent of branches (858 of 864), 65 of 65 cover points, on 57 cases in two Verilator builds (the layout build and its upset build), 21 exclusions with their reasons in `dv/coverage_waivers_ntt.txt` | 90 percent, every cover point | `make coverage` (`make coverage-ntt`) |
+| line and branch coverage of `rtl/ntt` and of the `rtl/lib` files of its build | 99.1 percent of lines (664 of 670), 99.3 percent of branches (864 of 870), 65 of 65 cover points, on 57 cases in two Verilator builds (the layout build and its upset build), 21 exclusions with their reasons in `dv/coverage_waivers_ntt.txt` | 90 percent, every cover point | `make coverage` (`make coverage-ntt`) |
 | planted faults | 29 of 30 killed, N24 proved equivalent by eqy (`dv/mutants/gv_ntt_check.eqy`), none waived | at most 2 waived | `make mutants` |
 | upsets, 20-trial slice of the campaign | 20 correct results (13 corrected, 6 retried, 1 masked), no escape | 99 percent correct | `make test` (`make test-upsets-ntt`) |
 | upsets, full campaign of 1,000 trials (128 bits, SUB_LOG_MAX 7) | 1,000 correct results: 596 corrected, 287 retried, 36 with a factor table rebuilt, 81 masked (the flipped word was never read, or was written again first, so no counter moved), none flagged, no escape, no trial without a result. 46 places drawn, the three h^-1 tables left out (see the known issues) | at least 99 percent correct, the rest flagged, every escape printed | `make upsets-ntt` |
