@@ -343,7 +343,7 @@ channel).
 | SEC-DED decoder proof | proved unbounded, by k-induction at depth 4, twin passed, in the release runs. `make formal` now checks the decoder's three-stage code path at depth 4 from an unconstrained register state, and the k-induction task runs in `bash dv/formal/run.sh --prove`, which has not been run since | | `make formal` |
 | full size synthesis, ASAP7 slow corner, 2,500 ps | 1,010,311 cells (163,896 registers), 451,058 um^2, worst slack +8.7 ps | no negative slack | `make synth` |
 | 96-bit layout build synthesis, same corner and clock | 367,490 cells (71,789 registers), 105,052 um^2, worst slack +69.1 ps | no negative slack | `make synth-f96` |
-| 96-bit layout, whole build | not closed. The release run's router was killed for lack of memory after six iterations with 14,118 violations (see Layout) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
+| 96-bit layout, whole build | not closed. On commit 7e2d87b the router ended with 19,559 violations (best 6,848 after its restart), and the flow's final report stopped on the shorts among them, so there is no timing after route (see Layout) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
 | equivalence of the synthesized 96-bit netlist to the RTL | proved in 317 s at four threads, with one clock and without the check of glitches and clock crossings, 189 macros compared at their pins | proof | `make pnr-eq-synth` (a step of `make pnr`) |
 | equivalence of the routed 96-bit netlist | not run, there is no routed netlist | proof | `make pnr` |
 | gate-level run of the synthesized 96-bit netlist | netlist_f96 passed, and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr-gate-test`, `make pnr-gate-reset` (steps of `make pnr`) |
@@ -391,18 +391,21 @@ on the shipped tree.
 
 We tried the whole 96-bit build twice before this release, and both attempts
 stopped in the detailed router with unrouted nets. The release run of
-`make pnr` repeats the second attempt's settings on the release netlist.
+`make pnr` and the run on commit 7e2d87b repeat the second attempt's
+settings on their netlists.
 
 | attempt | netlist | floorplan | after global route | detailed route |
 | --- | --- | --- | --- | --- |
 | 1 | 290,035 cells, an earlier RTL with netlist timing at -68 ps | 453 x 453 um die, 164 macros, halo 2 2, 47 percent utilization | setup +441 ps at WC and +1,278 ps at BC, hold +46 ps at WC and -0.4 ps at BC | best 5,314 violations, stopped at 15,000 |
 | 2 | 366,123 cells, an earlier RTL | 567 x 567 um die, 189 macros, halo 6 2, core margin 8 um, 37 percent utilization | setup +456 ps at WC and +1,268 ps at BC, hold +44 ps at WC and +15 ps at BC | best 11,211 violations, stopped at 32,123 |
 | release | 367,244 cells, the release RTL | 567 x 567 um die, 189 macros, halo 6 2, core margin 8 um, 35 percent utilization | not read | 45,060, 18,689, 14,938, 17,122, 12,996 and 14,118 violations after its six iterations, then the router was killed by the machine's out-of-memory killer at 6.3 GB, while coverage builds ran beside it |
+| 7e2d87b | 367,490 cells, the shipped RTL | the same | not read | 49,353, 20,652, 16,740, 18,352, 14,514, 14,966 and 13,769 violations after its seven iterations, 6,848 after a restart and 19,559 at its end (13 minutes of routing at 7.1 GB peak, 22 minutes for the flow). The fill and merge steps ran, and the final report stopped in extraction on the shorts among them |
 
 The slack after global route of attempts 1 and 2 was read from the flow's
 `5_1_grt.odb` by a timing script run outside `make pnr`, and was not read
-for the release run. Almost every router violation lies on M4 at the pin
-edge of the 128x64 register-file macros. `syn/config.mk` holds the settings
+for the later runs. Almost every router violation lies on M4 at the pin
+edge of the 128x64 register-file macros (16,905 of the 19,559 of the run on
+7e2d87b). `syn/config.mk` holds the settings
 of the second attempt.
 
 ### Known issues
@@ -414,10 +417,10 @@ case shows them.
 
 Targets and sign-off checks that are missed:
 
-- `make pnr` fails. The router did not close the whole 96-bit layout in two
-  attempts, and in the release run it was killed for lack of memory before
-  it ended (see Layout above). There is no timing after detailed route, and
-  the routed netlist has not been checked for equivalence. A layout unit by
+- `make pnr` fails. The router did not close the whole 96-bit layout in
+  two attempts, in the release run it was killed for lack of memory before
+  it ended, and on commit 7e2d87b it ended with 19,559 violations (see
+  Layout above). There is no timing after detailed route. A layout unit by
   unit and the router's pin-access settings have not been tried.
 - `syn/config.mk` sets `MACRO_PLACE_HALO = 6 2` rather than the planned
   `2 2`, to widen the channels at the macros' pin edge for the router. The
