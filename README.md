@@ -403,9 +403,9 @@ settings on their netlists.
 
 The slack after global route of attempts 1 and 2 was read from the flow's
 `5_1_grt.odb` by a timing script run outside `make pnr`, and was not read
-for the later runs. Almost every router violation lies on M4 at the pin
-edge of the 128x64 register-file macros (16,905 of the 19,559 of the run on
-7e2d87b). `syn/config.mk` holds the settings
+for the later runs. In the first attempts almost every router violation
+lay on M4 at the pin edge of the 128x64 register-file macros. In the run on
+7e2d87b 16,905 of the 19,559 lie on M4, and their places were not read. `syn/config.mk` holds the settings
 of the second attempt.
 
 ### Known issues
