@@ -345,7 +345,7 @@ channel).
 | 96-bit layout build synthesis, same corner and clock | 367,490 cells (71,789 registers), 105,052 um^2, worst slack +69.1 ps | no negative slack | `make synth-f96` |
 | 96-bit layout, whole build | not closed. On commit 7e2d87b the router ended with 19,559 violations (best 6,848 after its restart), and the flow's final report stopped on the shorts among them, so there is no timing after route (see Layout) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
 | equivalence of the synthesized 96-bit netlist to the RTL | proved in 317 s at four threads, with one clock and without the check of glitches and clock crossings, 189 macros compared at their pins | proof | `make pnr-eq-synth` (a step of `make pnr`) |
-| equivalence of the routed 96-bit netlist | not run, there is no routed netlist | proof | `make pnr` |
+| equivalence of the routed 96-bit netlist | proved in 335 s at four threads, with one clock and without the check of glitches and clock crossings, on the netlist of the layout above, which has router violations | proof | `make pnr-eq-routed` (a step of `make pnr`) |
 | gate-level run of the synthesized 96-bit netlist | netlist_f96 passed, and from unknown state every valid, ready, `irq_o` and AXI control field is known after reset | pass | `make pnr-gate-test`, `make pnr-gate-reset` (steps of `make pnr`) |
 
 `make upsets` ran on the release RTL with eight jobs on the loaded machine
@@ -377,9 +377,8 @@ check (`rtl/ingest/gv_ingest_curve.sv`) and of the reduction
 a flush until the multiplier takes them, as `doc/architecture.rst` (Pass
 control) requires.
 
-`make synth`, `make synth-f96`, the equivalence check of the synthesized
-96-bit netlist (`make pnr-eq-synth`) and both gate-level runs
-(`make pnr-gate-test`, `make pnr-gate-reset`) ran on commit 7e2d87b, whose
+`make synth`, `make synth-f96`, the layout, both equivalence checks and
+both gate-level runs (the steps of `make pnr`) ran on commit 7e2d87b, whose
 RTL, constraints and layout settings are those of the shipped tree, and
 their rows give those runs. The rows of `make test`, `make coverage`,
 `make mutants` and `make formal` come from the test command's run on the
