@@ -66,29 +66,36 @@ slice in it:
 | mutants | 15 | one case per planted fault |
 | formal | 15 | the proofs, split so that no task is much longer than the others |
 
-We timed `.ci/run` on clean clones of commit a940286 with `CI=true` and an
-empty HOME, once on the idle eight cores and once held to two
-(`taskset -c 0,1 bash .ci/run`, so that `nproc` gives 2). The part times
-are wall times of parts that run side by side, so they do not add up to
-the whole. The whole command's time counts from the start of `.ci/run`,
+We timed `.ci/run` with `CI=true` and an empty HOME on clean clones of
+commit 153baf3, whose code is that of the shipped tree (later commits
+change only documents, the README and the result column of the planted
+fault table), once on the idle eight cores and once held to two
+(`taskset -c 0,1 bash .ci/run`, so that `nproc` gives 2). The rows of
+commit a940286 are the runs of the tree before the RTL repairs. The part
+times are wall times of parts that run side by side, so they do not add up
+to the whole. The whole command's time counts from the start of `.ci/run`,
 the installation of the Python packages included.
 
 | run | whole command | processor time | lint and elab | test | coverage | mutants | formal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| eight cores | 16.2 minutes | 122 minutes | 25 s and 6 s | 896 s | 924 s | 923 s | 614 s |
-| two cores | 58.8 minutes | 116 minutes | 40 s and 4 s | 3,224 s | 2,317 s | 3,468 s | 802 s |
+| 153baf3, eight cores | 22.0 minutes | 168 minutes | 24 s and 8 s | 1,237 s | 1,264 s | 1,289 s | 918 s |
+| 153baf3, two cores | 80.2 minutes | 159 minutes | 63 s and 8 s | 4,400 s | 4,418 s | 4,742 s | 1,157 s |
+| a940286, eight cores | 16.2 minutes | 122 minutes | 25 s and 6 s | 896 s | 924 s | 923 s | 614 s |
+| a940286, two cores | 58.8 minutes | 116 minutes | 40 s and 4 s | 3,224 s | 2,317 s | 3,468 s | 802 s |
 
-Both runs are within their limits of 30 and 75 minutes. The processor time is 6 to 12 minutes over the plan, mostly in the test part,
-where gv_ntt's cases have grown to 106. Two earlier clean-clone runs on the
-eight cores failed and were fixed before these: on commit 2bc06de the
-formal part failed, because the write buffer twin flushed the store with
-a burst open, which the store's new flush assertion refuses and the job
-never does (the twin now drains a cut pass first); on commit 240623f
-gv_msm's coverage cases hit their watchdogs under Verilator, because a
-variable declared with an initializer inside the memory model's clocked
-block is initialized only once under Verilator, so write responses stopped
-(now assigned apart from its declaration). Both fixes change only the
-testbench.
+Every part passed in both runs of 153baf3. The eight-core run is within its
+limit of 30 minutes. The two-core run misses its limit of 75 minutes by 5
+minutes, and it is listed under the known issues of gv_ntt. For its first
+31 minutes the other six cores of the machine ran the 96-bit layout and an
+equivalence check, which share the memory system with it, so the figure of
+an idle machine is not known. The processor time is about 50 minutes over
+the plan. The cases and proof properties added with the RTL repairs take
+about 5 minutes of it (the largest, ntt_timeout_drain_bus_error at the
+default build, 70 s). The rest of the growth over the runs of a940286 was
+not traced. rate_uniform_bls and ntt_rate_batch_inverse, each run on a
+core of its own beside the two-core run, took 43 s and 78 s of processor
+time on the shipped tree and 36 s and 101 s on commit 288c64c, so neither
+the testbench nor the RTL is slower by more than that spread.
 
 Before this plan the four long parts ran side by side with one job per
 core each. That command took 36 minutes on the idle eight cores and 260
@@ -700,6 +707,13 @@ register would have hit both copies alike, where the compare cannot see it.
 ### Known issues
 
 These items are open for gv_ntt. Missed targets and checks come first.
+
+- The test command took 80.2 minutes on two cores, over its limit of 75
+  minutes, and 22.0 minutes on eight (see Building and testing). Its
+  processor time, 159 to 168 minutes, is about 50 minutes over the plan.
+  gv_ntt's coverage on 57 cases (no selection has been made, as for
+  gv_msm) and the clean reruns of the planted faults' cases, which the test
+  part also runs, are the parts that could be cut without dropping a check.
 
 - The whole default build has not been synthesized in one run
   (`make synth-ntt` was not run), so the paths between units are untimed.
