@@ -109,9 +109,10 @@ under shared compiles. In the same run the 20-trial upset slice took 568 s
 time of its process) and the 72 `ntt` cases 559 s (the runner's total).
 
 No case has moved out of CI, because none of them runs for minutes of
-processor time. The longest `ci` case (timeout_long_drain) took 80 s, the
-longest `ntt` case (ntt_rate_batch_inverse) 62 s, and a top-level coverage
-build with its first case from 104 s to 223 s. On two
+processor time. In the eight-core run of 153baf3 the longest `ci` case
+(rate_uniform_bls) took 62 s, the longest `ntt` case
+(ntt_rate_batch_inverse) 102 s, and a top-level coverage build with its
+first case up to 279 s. On two
 cores the length of the run is therefore set by its total processor time,
 and no single case sets it.
 
