@@ -67,9 +67,9 @@ slice in it:
 | formal | 15 | the proofs, split so that no task is much longer than the others |
 
 We timed `.ci/run` with `CI=true` and an empty HOME on clean clones of
-commit 153baf3, whose code is that of the shipped tree (later commits
-change only documents, the README and the result column of the planted
-fault table), once on the idle eight cores and once held to two
+commits 153baf3 and ddcdf2f, whose code is that of the shipped tree (later
+commits change only documents, the README and the result column of the
+planted fault table), once on the idle eight cores and once held to two
 (`taskset -c 0,1 bash .ci/run`, so that `nproc` gives 2). The rows of
 commit a940286 are the runs of the tree before the RTL repairs. The part
 times are wall times of parts that run side by side, so they do not add up
@@ -79,11 +79,11 @@ the installation of the Python packages included.
 | run | whole command | processor time | lint and elab | test | coverage | mutants | formal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | 153baf3, eight cores | 22.0 minutes | 168 minutes | 24 s and 8 s | 1,237 s | 1,264 s | 1,289 s | 918 s |
-| 153baf3, two cores | 80.2 minutes | 159 minutes | 63 s and 8 s | 4,400 s | 4,418 s | 4,742 s | 1,157 s |
+| ddcdf2f, two cores | 80.2 minutes | 159 minutes | 63 s and 8 s | 4,400 s | 4,418 s | 4,742 s | 1,157 s |
 | a940286, eight cores | 16.2 minutes | 122 minutes | 25 s and 6 s | 896 s | 924 s | 923 s | 614 s |
 | a940286, two cores | 58.8 minutes | 116 minutes | 40 s and 4 s | 3,224 s | 2,317 s | 3,468 s | 802 s |
 
-Every part passed in both runs of 153baf3. The eight-core run is within its
+Every part passed in both runs. The eight-core run is within its
 limit of 30 minutes. The two-core run misses its limit of 75 minutes by 5
 minutes, and it is listed under the known issues of gv_ntt. For its first
 31 minutes the other six cores of the machine ran the 96-bit layout and an
@@ -109,7 +109,7 @@ under shared compiles. In the same run the 20-trial upset slice took 568 s
 time of its process) and the 72 `ntt` cases 559 s (the runner's total).
 
 No case has moved out of CI, because none of them runs for minutes of
-processor time. In the eight-core run of 153baf3 the longest `ci` case
+processor time. In the eight-core run the longest `ci` case
 (rate_uniform_bls) took 62 s, the longest `ntt` case
 (ntt_rate_batch_inverse) 102 s, and a top-level coverage build with its
 first case up to 279 s. On two
