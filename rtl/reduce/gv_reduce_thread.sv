@@ -722,6 +722,8 @@ module gv_reduce_thread
   end else begin : g_no_fetch
     `GV_ASSERT(thread_fetch_only_segments, !fetch_valid_o)
   end
-  `GV_ASSERT_HANDSHAKE(thread_fetch, fetch_valid_o, fetch_ready_i, fetch_bucket_o)
+  // A waiting bucket fetch is dropped on a flush.
+  `GV_ASSERT_HANDSHAKE(thread_fetch, fetch_valid_o, fetch_ready_i, fetch_bucket_o, clk_i,
+                       rst_ni && !flush_i)
 
 endmodule
