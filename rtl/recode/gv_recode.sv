@@ -282,9 +282,8 @@ module gv_recode
     negate_meta.negative = negate_negative;
   end
 
-  // A flush drains the queue one entry per cycle instead of clearing it,
-  // because the queue's own handshake check does not allow its valid to drop
-  // on a flush. Idle waits for the queue to empty.
+  // A flush drains the queue one entry per cycle instead of clearing it, and
+  // idle waits for the queue to empty.
   gv_fifo #(
       .WIDTH(OUT_BITS),
       .DEPTH(OUT_DEPTH)
