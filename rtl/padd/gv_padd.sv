@@ -696,8 +696,7 @@ module gv_padd
   `GV_ASSERT_HANDSHAKE(padd_inv_in, inv_valid_i, inv_ready_o, {inv_meta_i, inv_value_i}, clk_i,
                        rst_ni && !flush_i)
   `GV_ASSERT_HANDSHAKE(padd_mul_req, mul_req_valid_o, mul_req_ready_i, {
-                       mul_req_ctrl_o, mul_req_a_o, mul_req_b_o, mul_req_c_o, mul_req_d_o}, clk_i,
-                       rst_ni && !flush_i)
+                       mul_req_ctrl_o, mul_req_a_o, mul_req_b_o, mul_req_c_o, mul_req_d_o})
   `GV_ASSERT_HANDSHAKE(padd_bwr, bwr_valid_o, bwr_ready_i, {bwr_bucket_o, bwr_x_o, bwr_y_o}, clk_i,
                        rst_ni && !flush_i)
   `GV_ASSERT_HANDSHAKE(padd_pair, pair_valid_o, pair_ready_i, {pair_meta_o, pair_x_o, pair_y_o},
