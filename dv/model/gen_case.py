@@ -97,6 +97,7 @@ CRING_BASE = 0x1_0001_0000
 POINT_REGION = 0x2_0000_0000
 SCALAR_REGION = 0x3_0000_0000
 JOB_STRIDE = 0x0100_0000
+MAX_REGIONS = (SCALAR_REGION - POINT_REGION) // JOB_STRIDE  # past it the point arrays reach the scalar region
 PAGE_BYTES = 4096
 RING_SPAN = 0x0100_0000  # both rings at their largest size
 ADDRESS_END = (1 << 64) - 1
@@ -265,6 +266,26 @@ def unmapped_ranges(mapped):
     return gaps
 
 
+def expand_sweeps(phases):
+    """A phase with "sweep": {"count": N, "step": S} runs N times, each run with every action S
+    cycles later than the run before. Later runs read the arrays of the first run."""
+    out = []
+    for phase in phases:
+        sweep = phase.get("sweep")
+        if sweep is None:
+            out.append(phase)
+            continue
+        first_seq = sum(len(p["jobs"]) for p in out)
+        for run in range(sweep["count"]):
+            copy = {key: value for key, value in phase.items() if key != "sweep"}
+            copy["actions"] = [dict(act, delay=act.get("delay", 0) + run * sweep["step"])
+                               for act in phase.get("actions", [])]
+            if run > 0:
+                copy["jobs"] = [dict(job, sweep_of=first_seq + index) for index, job in enumerate(phase["jobs"])]
+            out.append(copy)
+    return out
+
+
 def beats_of(data):
     return [int.from_bytes(data[i:i + 32], "little") for i in range(0, len(data), 32)]
 
@@ -280,6 +301,7 @@ class CaseWriter:
         self.error_ranges = []
         self.ring_log2 = case.get("ring_log2", 4)
         self.elements = []  # scalars and points of every job, in order
+        self.regions = []  # array region of every job
 
     def emit(self, *words):
         self.lines.append(" ".join(str(w) for w in words))
@@ -295,8 +317,8 @@ class CaseWriter:
         """Array bases of job SEQ, each in its own region."""
         count = job.get("count", 0)
         place = job.get("place", {})
-        point_base = POINT_REGION + JOB_STRIDE * seq
-        scalar_base = SCALAR_REGION + JOB_STRIDE * seq
+        point_base = POINT_REGION + JOB_STRIDE * self.regions[seq]
+        scalar_base = SCALAR_REGION + JOB_STRIDE * self.regions[seq]
         point_base += array_offset(place.get("points", 0), count * self.eng.pb * 32)
         scalar_base += array_offset(place.get("scalars", 0), count * 32)
         return point_base, scalar_base
@@ -325,8 +347,9 @@ class CaseWriter:
         for seq, (job, (point_base, scalar_base)) in enumerate(zip(jobs, bases)):
             count = job.get("count", 0)
             mapping = job.get("map", "region")
-            mapped.append(mapped_range(point_base, count * self.eng.pb * 32, POINT_REGION + JOB_STRIDE * seq, mapping))
-            mapped.append(mapped_range(scalar_base, count * 32, SCALAR_REGION + JOB_STRIDE * seq, mapping))
+            region = JOB_STRIDE * self.regions[seq]
+            mapped.append(mapped_range(point_base, count * self.eng.pb * 32, POINT_REGION + region, mapping))
+            mapped.append(mapped_range(scalar_base, count * 32, SCALAR_REGION + region, mapping))
         for lo, hi in unmapped_ranges(mapped):
             self.error_ranges.append((lo, hi, RESP_CODES["DECERR"]))
         if len(self.error_ranges) > MAX_MEMORY_ERRORS:
@@ -343,7 +366,16 @@ class CaseWriter:
         mem = case.get("memory", {})
         self.emit("mem", mem.get("latency", 200), mem.get("backpressure", 25), READ_ORDERS[mem.get("reorder", True)],
                   case.get("seed", 1))
-        phases = case.get("phases") or [{"jobs": case["jobs"]}]
+        phases = expand_sweeps(case.get("phases") or [{"jobs": case["jobs"]}])
+        regions = 0
+        for job in (job for phase in phases for job in phase["jobs"]):
+            if "sweep_of" in job:
+                self.regions.append(self.regions[job["sweep_of"]])
+            else:
+                self.regions.append(regions)
+                regions += 1
+        if regions > MAX_REGIONS:
+            raise ValueError(f"{regions} jobs with arrays of their own, the memory layout holds {MAX_REGIONS}")
         self.resolve_errors(phases)
         for lo, hi, resp in self.error_ranges:
             self.emit("memerr", f"{lo:x}", f"{hi:x}", resp)
@@ -435,8 +467,9 @@ class CaseWriter:
         point_base, scalar_base = self.layout(seq, job)
 
         # ELEMENTS
-        if "data_of" in job:
-            scalars, points = (list(v) for v in self.elements[job["data_of"]])
+        source = job.get("sweep_of", job.get("data_of"))
+        if source is not None:
+            scalars, points = (list(v) for v in self.elements[source])
         else:
             scalars = make_scalars(job.get("scalars", "random"), count, eng, rng)
             points = make_points(job.get("points", "random"), count, eng, rng)
@@ -477,8 +510,9 @@ class CaseWriter:
             else:
                 point_image += eng.encode_point(points[i])
                 scalar_image += eng.encode_scalar(scalars[i])
-        self.emit_beats(point_base, bytes(point_image))
-        self.emit_beats(scalar_base, bytes(scalar_image))
+        if "sweep_of" not in job:
+            self.emit_beats(point_base, bytes(point_image))
+            self.emit_beats(scalar_base, bytes(scalar_image))
 
         # EXPECTED OUTCOME
         passes = []

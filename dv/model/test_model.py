@@ -3,7 +3,7 @@ import random
 import galois
 import pytest
 
-from gen_case import array_offset, make_points, make_scalars, mapped_range, unmapped_ranges
+from gen_case import CaseWriter, array_offset, expand_sweeps, make_points, make_scalars, mapped_range, unmapped_ranges
 from msm_model import BLS12_381_COFACTOR, Engine
 
 TOYS = ("TOY64", "TOY96", "TOY128")
@@ -147,3 +147,23 @@ def test_pool_points_and_few_scalars():
     assert len(set(points)) > len(xs)
     scalars = make_scalars({"few": 4}, 200, eng, rng)
     assert len(set(scalars)) <= 4 and all(k < eng.r for k in scalars)
+
+
+def test_sweep_runs():
+    abort = {"do": "abort", "event": "accum", "delay": 5}
+    phases = [{"jobs": [{"count": 4}]},
+              {"sweep": {"count": 3, "step": 2}, "actions": [abort], "jobs": [{"count": 48}, {"count": 2}]}]
+    runs = expand_sweeps(phases)
+    assert len(runs) == 4 and runs[0] is phases[0]
+    assert [run["actions"][0]["delay"] for run in runs[1:]] == [5, 7, 9]
+    assert all("sweep" not in run for run in runs)
+    assert "sweep_of" not in runs[1]["jobs"][0]
+    assert [job["sweep_of"] for run in runs[2:] for job in run["jobs"]] == [1, 2, 1, 2]
+
+    case = {"build": {"curve": "TOY64", "window_bits": 8, "batch_max": 16}, "phases": phases}
+    writer = CaseWriter(case)
+    writer.summary = []
+    writer.write()
+    assert writer.regions == [0, 1, 2, 1, 2, 1, 2]
+    assert writer.elements[5] == writer.elements[1] and writer.elements[6] == writer.elements[2]
+    assert sum(line.startswith("beat ") for line in writer.lines) == (writer.eng.pb + 1) * (4 + 48 + 2)
