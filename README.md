@@ -127,8 +127,10 @@ builds, hit every one of the 1,771 points that the 139 cases hit together,
 so on that RTL the figures of `make coverage-msm` were those of the whole
 suite. On the shipped tree `make coverage-msm` gives 96.6 percent of the
 lines (834 of 863), 97.8 percent of the branches (931 of 952) and 5 of 5
-cover points. The flush hold and the two cases added with it
-(timeout_curve_request_hold and timeout_curve_request_sweep) have not been
+cover points. The flush hold, the two cases added with it
+(timeout_curve_request_hold and timeout_curve_request_sweep) and the three
+abort sweeps added later (abort_reduce_start_sweep,
+abort_reduce_start_sweep_scrub and abort_bucket_write_sweep) have not been
 through `make coverage-msm-all`, so it is not known whether the 27 cases
 still reach all that the whole suite reaches. Every other case, and
 every parameter set that coverage leaves out (BLS12-381 among them), keeps
@@ -136,7 +138,7 @@ running in `make test` in the simulator, with all its checks.
 
 | build | cases under coverage |
 | --- | --- |
-| `tb_gv_msm`, TOY64, 8-bit windows, batches of 16 | 15 of its 97 cases |
+| `tb_gv_msm`, TOY64, 8-bit windows, batches of 16 | 15 of its 99 cases |
 | `tb_gv_msm`, TOY64, 8-bit windows, batches of 64 | adder_output_stall |
 | `tb_gv_msm`, TOY64, 8-bit windows, a 24-deep store | store_full_small |
 | `tb_gv_msm`, TOY64, 3-bit windows, batches of 4 | sweep_toy64_w3_b4 |
@@ -480,12 +482,6 @@ Weak points of the fault handling:
 - The scrub write-back race (a bucket write between a scrub read and its
   write-back) is only hit by chance in the scrubbing cases, and the
   testbench cannot see whether a scrub write-back was dropped.
-- The reduction's single-inversion request to the inverter and its bucket
-  fetches are dropped by a flush, as both ends of each are flushed, but the
-  reduction's own handshake checks of these requests stay on during a
-  flush. A request that waits as a flush begins would fail them in
-  simulation, with no effect on the data. No case has reached it, 30 aborts
-  placed through a reduction among them (by reasoning).
 - When a flush times out while the on-curve check's multiplier request is
   held, the multiplier can take the request after the flush ends, and its
   result then fails the on-curve check's result assertion in simulation.
@@ -513,6 +509,10 @@ Weak points of the verification:
   timeout_curve_request_hold and timeout_curve_request_sweep, and only with
   read beats of the two IDs interleaved (`"reorder": "interleave"`). No other client of the multiplier is shown
   waiting at a flush by a case.
+- No case shows the reduction's single-inversion request waiting for the
+  inverter as a flush begins, because it comes near the end of the
+  reduction, past the abort sweeps. Its check allows the flush by the same
+  rule as the bucket fetches (by reasoning).
 - The memory model has two read-data holds, one that the gv_msm testbench
   sets on an event of a pass and one that the gv_ntt cases arm from the
   Nth read at an address.
