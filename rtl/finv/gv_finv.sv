@@ -652,8 +652,7 @@ module gv_finv
   assign out_in_parity = batch_parity_view[down_ctx] ^ (^{out_meta.slot, out_meta.last});
   assign out_in = {out_in_parity, out_meta, mul_res_data_i};
 
-  // A flush drains the queue instead of clearing it, because the FIFO's
-  // output check fires when a stalled entry vanishes. idle_o waits for it.
+  // A flush drains the queue instead of clearing it, and idle_o waits for it.
   gv_fifo #(
       .WIDTH(OUT_WIDTH),
       .DEPTH(OUT_DEPTH)
@@ -723,10 +722,10 @@ module gv_finv
                   (mulf_pending_q == '0);
 
   // ASSERTIONS
-  `GV_ASSERT_HANDSHAKE(finv_inv, inv_valid_o, inv_ready_i, {inv_meta_o, inv_value_o}, clk_i,
-                       rst_ni && !flush_i)
-  `GV_ASSERT_HANDSHAKE(finv_sinv_req, sinv_req_valid_i, sinv_req_ready_o, sinv_req_value_i, clk_i,
-                       rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(finv_inv, inv_valid_o, inv_ready_i, {inv_meta_o, inv_value_o},
+                                flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(finv_sinv_req, sinv_req_valid_i, sinv_req_ready_o,
+                                sinv_req_value_i, flush_i)
   `GV_ASSERT_HANDSHAKE(finv_mulb, mulb_req_valid_o, mulb_req_ready_i, {
                        mulb_req_ctrl_o, mulb_req_a_o, mulb_req_b_o}, clk_i, rst_ni)
   `GV_ASSERT(finv_out_room, out_push |-> out_in_ready)

@@ -311,8 +311,8 @@ module gv_finv_fwd
   assign busy_o = w1_valid_q || s1_valid_q || queue_out_valid;
 
   // ASSERTIONS
-  `GV_ASSERT_HANDSHAKE(fwd_den, den_valid_i, den_ready_o, {den_meta_i, den_value_i}, clk_i,
-                       rst_ni && !clear_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(fwd_den, den_valid_i, den_ready_o, {den_meta_i, den_value_i},
+                                clear_i)
   `GV_ASSERT_HANDSHAKE(fwd_mul, mul_req_valid_o, mul_req_ready_i, {mul_req_ctrl_o, mul_req_a_o,
                                                                    mul_req_b_o}, clk_i, rst_ni)
   `GV_ASSERT(fwd_den_parity, !parity_error_o)

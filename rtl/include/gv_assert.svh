@@ -19,11 +19,15 @@
 
 // Valid holds and payload stays stable until accepted
 `define GV_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(name, valid, ready, payload, 1'b0, clk, rst_n)
+
+// As above, but the sender may drop the request in a cycle in which withdraw is high
+`define GV_ASSERT_HANDSHAKE_WITHDRAW(name, valid, ready, payload, withdraw, clk = clk_i, rst_n = rst_ni) \
   name``_hold: assert property (@(posedge clk) disable iff (!(rst_n)) \
-    ((valid) && !(ready)) |=> (valid)) \
+    ((valid) && !(ready)) |=> ((valid) || (withdraw))) \
     else $error("%m: %s valid dropped before ready", `"name`"); \
   name``_stable: assert property (@(posedge clk) disable iff (!(rst_n)) \
-    ((valid) && !(ready)) |=> $stable(payload)) \
+    ((valid) && !(ready)) |=> ($stable(payload) || (withdraw))) \
     else $error("%m: %s payload changed before ready", `"name`"); \
   name``_known: assert property (@(posedge clk) disable iff (!(rst_n)) \
     !$isunknown(valid) && (!(valid) || !$isunknown(payload))) \
@@ -45,6 +49,7 @@
 `define GV_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define GV_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
 `define GV_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
+`define GV_ASSERT_HANDSHAKE_WITHDRAW(name, valid, ready, payload, withdraw, clk = clk_i, rst_n = rst_ni)
 `define GV_ASSERT_COMB(name, expr, rst_n = rst_ni)
 `define GV_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 

@@ -254,8 +254,8 @@ module gv_ingest
     end
   end
 
-  `GV_ASSERT_HANDSHAKE(ingest_elem_out, elem_valid_o, elem_ready_i, {
-                       elem_meta_o, elem_x_o, elem_y_o, elem_scalar_o}, clk_i, rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(ingest_elem_out, elem_valid_o, elem_ready_i, {
+                                elem_meta_o, elem_x_o, elem_y_o, elem_scalar_o}, flush_i)
   `GV_ASSERT(ingest_index_order, elem_valid_o |-> (elem_meta_o.index == next_out_index_q))
   `GV_ASSERT(ingest_last_index,
              (elem_valid_o && elem_meta_o.last) |-> (elem_meta_o.index == last_index_q))

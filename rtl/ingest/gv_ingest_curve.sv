@@ -558,8 +558,8 @@ module gv_ingest_curve
 
   `GV_ASSERT_HANDSHAKE(curve_mul_req, mul_req_valid_o, mul_req_ready_i, {
                        mul_req_ctrl_o, mul_req_a_o, mul_req_b_o, mul_req_d_o})
-  `GV_ASSERT_HANDSHAKE(curve_out, out_valid_o, out_ready_i, {
-                       out_meta_o, out_x_o, out_y_o, out_scalar_o}, clk_i, rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(curve_out, out_valid_o, out_ready_i, {out_meta_o, out_x_o, out_y_o,
+                                                                      out_scalar_o}, flush_i)
   `GV_ASSERT(curve_in_order, out_valid_o |-> (out_meta_o.index == out_index_q))
   `GV_ASSERT(curve_release_count, head_index_q == out_index_q + INDEX_BITS'(out_valid_o))
   `GV_ASSERT(curve_result_expected, mul_res_valid_i |-> (inflight_q != '0))

@@ -153,8 +153,7 @@ module gv_ingest_fetch
                              pass_cfg_i.convert, pass_cfg_i.retry, pass_cfg_i.restore};
 
   // ASSERTIONS
-  `GV_ASSERT_HANDSHAKE(fetch_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i,
-                       rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(fetch_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o, flush_i)
   `GV_ASSERT(fetch_outstanding_bound, outstanding_q <= OUTSTANDING_BITS'(2 * BURST_BEATS + 4))
   `GV_ASSERT(fetch_no_stray_last, burst_done_i |-> (outstanding_q != '0) || req_accept)
   `GV_ASSERT(

@@ -241,8 +241,7 @@ module gv_ntt_fetch_req
       (int'(rd_req_o.len) + 1) * BEAT_BYTES <= (1 << BOUNDARY_BITS);
   assign sides_in_range = (int'(cfg_i.log_x) <= SUB_LOG_MAX) && (int'(cfg_i.log_y) <= SUB_LOG_MAX);
 
-  `GV_ASSERT_HANDSHAKE(req_rd, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i,
-                       rst_ni && !stop_i && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(req_rd, rd_req_valid_o, rd_req_ready_i, rd_req_o, stop_i || flush_i)
   `GV_ASSERT(req_rd_id, rd_req_valid_o |-> (rd_req_o.id inside {NTT_ID_DATA_EVEN, NTT_ID_DATA_ODD}))
   `GV_ASSERT(req_rd_len, rd_req_valid_o |-> (int'(rd_req_o.len) < BURST_ELEMS))
   `GV_ASSERT(req_rd_boundary, rd_req_valid_o |-> burst_in_block)

@@ -691,16 +691,16 @@ module gv_padd
   assign unused_bits = ^{op_meta_i.slot, inv_meta_i.slot, mul_res_tag_i, pass_start_i, start_in_ready, next_in_ready, out_in_ready};
 
   // CHECKS
-  `GV_ASSERT_HANDSHAKE(padd_op_in, op_valid_i, op_ready_o, {op_meta_i, op_x1_i, op_y1_i, op_x2_i,
-                                                            op_y2_i}, clk_i, rst_ni && !flush_i)
-  `GV_ASSERT_HANDSHAKE(padd_inv_in, inv_valid_i, inv_ready_o, {inv_meta_i, inv_value_i}, clk_i,
-                       rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(padd_op_in, op_valid_i, op_ready_o, {op_meta_i, op_x1_i, op_y1_i,
+                                                                     op_x2_i, op_y2_i}, flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(padd_inv_in, inv_valid_i, inv_ready_o, {inv_meta_i, inv_value_i},
+                                flush_i)
   `GV_ASSERT_HANDSHAKE(padd_mul_req, mul_req_valid_o, mul_req_ready_i, {
                        mul_req_ctrl_o, mul_req_a_o, mul_req_b_o, mul_req_c_o, mul_req_d_o})
-  `GV_ASSERT_HANDSHAKE(padd_bwr, bwr_valid_o, bwr_ready_i, {bwr_bucket_o, bwr_x_o, bwr_y_o}, clk_i,
-                       rst_ni && !flush_i)
-  `GV_ASSERT_HANDSHAKE(padd_pair, pair_valid_o, pair_ready_i, {pair_meta_o, pair_x_o, pair_y_o},
-                       clk_i, rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(padd_bwr, bwr_valid_o, bwr_ready_i, {bwr_bucket_o, bwr_x_o, bwr_y_o
+                                }, flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(padd_pair, pair_valid_o, pair_ready_i, {pair_meta_o, pair_x_o,
+                                                                        pair_y_o}, flush_i)
   `GV_ASSERT_KNOWN(padd_res_valid_known, mul_res_valid_i)
   `GV_ASSERT_KNOWN(padd_free_known, batch_free_valid_o)
   `GV_ASSERT_KNOWN(padd_idle_known, idle_o)

@@ -314,10 +314,10 @@ module gv_recode
                              pass_cfg_i.retry, pass_cfg_i.restore, elem_scalar_i};
 
   // ASSERTIONS
-  `GV_ASSERT_HANDSHAKE(recode_elem_in, elem_valid_i, elem_ready_o, {
-                       elem_meta_i, elem_x_i, elem_y_i, elem_scalar_i}, clk_i, rst_ni && !flush_i)
-  `GV_ASSERT_HANDSHAKE(recode_pt_out, pt_valid_o, pt_ready_i, {pt_meta_o, pt_x_o, pt_y_o}, clk_i,
-                       rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(recode_elem_in, elem_valid_i, elem_ready_o, {
+                                elem_meta_i, elem_x_i, elem_y_i, elem_scalar_i}, flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(recode_pt_out, pt_valid_o, pt_ready_i, {pt_meta_o, pt_x_o, pt_y_o},
+                                flush_i)
   `GV_ASSERT(recode_window_range, pass_start_i |-> (int'(pass_cfg_i.window) < NW))
   `GV_ASSERT(recode_bucket_range, (stage2_valid_q && keep2) |-> !bucket2[C-1])
   `GV_ASSERT(recode_top_no_carry, (negate_in_valid && top_window_q) |-> !negative2)

@@ -709,11 +709,11 @@ module gv_reduce
   // ASSERTIONS
   `GV_ASSERT_HANDSHAKE(reduce_pwr, pwr_valid_i, pwr_ready_o, {pwr_bucket_i, pwr_x_i, pwr_y_i})
   // The scheduler withdraws a bucket write that waits behind a write-back on a flush.
-  `GV_ASSERT_HANDSHAKE(reduce_swr, swr_valid_i, swr_ready_o, {swr_op_i, swr_bucket_i, swr_x_i,
-                                                              swr_y_i}, clk_i, rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(reduce_swr, swr_valid_i, swr_ready_o, {swr_op_i, swr_bucket_i,
+                                                                       swr_x_i, swr_y_i}, flush_i)
   // The scheduler withdraws a waiting bucket read on a flush or a pass start.
-  `GV_ASSERT_HANDSHAKE(reduce_brd, brd_valid_i, brd_ready_o, brd_bucket_i, clk_i,
-                       rst_ni && !flush_i && !pass_start_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(reduce_brd, brd_valid_i, brd_ready_o, brd_bucket_i,
+                                flush_i || pass_start_i)
   `GV_ASSERT(reduce_pwr_lands, (pwr_valid_i && pwr_ready_o && !flush_i) |-> ##3 (flush_i || $past
                                (flush_i) || $past(flush_i, 2)
                                || (landed_valid_o && landed_bucket_o == $past(pwr_bucket_i, 3))))

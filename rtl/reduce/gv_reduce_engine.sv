@@ -677,10 +677,10 @@ module gv_reduce_engine
   `GV_ASSERT_HANDSHAKE(engine_mul_req, mul_req_valid_o, mul_req_ready_i, {
                        mul_req_ctrl_o, mul_req_a_o, mul_req_b_o, mul_req_c_o, mul_req_d_o})
   // A waiting single inversion or bucket fetch is dropped on a flush.
-  `GV_ASSERT_HANDSHAKE(engine_sinv_req, sinv_req_valid_o, sinv_req_ready_i, sinv_req_value_o,
-                       clk_i, rst_ni && !flush_i)
-  `GV_ASSERT_HANDSHAKE(engine_fetch, fetch_valid_o, fetch_ready_i, {fetch_bucket_o, fetch_thread_o
-                       }, clk_i, rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(engine_sinv_req, sinv_req_valid_o, sinv_req_ready_i,
+                                sinv_req_value_o, flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(engine_fetch, fetch_valid_o, fetch_ready_i, {
+                                fetch_bucket_o, fetch_thread_o}, flush_i)
   `GV_ASSERT(engine_one_result_per_cycle, !(mul_res_valid_i && lane_valid))
   `GV_ASSERT(engine_result_expected, (mul_res_valid_i || lane_valid) |-> (outstanding_q != '0))
   `GV_ASSERT(engine_result_reduced, wb1_valid_q |-> (wb1_data_q < P_MOD))

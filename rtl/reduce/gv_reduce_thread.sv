@@ -723,7 +723,6 @@ module gv_reduce_thread
     `GV_ASSERT(thread_fetch_only_segments, !fetch_valid_o)
   end
   // A waiting bucket fetch is dropped on a flush.
-  `GV_ASSERT_HANDSHAKE(thread_fetch, fetch_valid_o, fetch_ready_i, fetch_bucket_o, clk_i,
-                       rst_ni && !flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(thread_fetch, fetch_valid_o, fetch_ready_i, fetch_bucket_o, flush_i)
 
 endmodule

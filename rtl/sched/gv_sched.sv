@@ -321,12 +321,12 @@ module gv_sched
 
   // ASSERTIONS
   // The recoder and the adder withdraw a waiting point or pair result on a flush.
-  `GV_ASSERT_HANDSHAKE(sched_pt, pt_valid_i, pt_ready_o, {pt_meta_i, pt_x_i, pt_y_i}, clk_i,
-                       rst_ni && !flush_i)
-  `GV_ASSERT_HANDSHAKE(sched_pair, pair_valid_i, pair_ready_o, {pair_meta_i, pair_x_i, pair_y_i},
-                       clk_i, rst_ni && !flush_i)
-  `GV_ASSERT_HANDSHAKE(sched_bwr, bwr_valid_o, bwr_ready_i, {bwr_op_o, bwr_bucket_o, bwr_x_o,
-                                                             bwr_y_o}, clk_i, rst_ni && !clear)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(sched_pt, pt_valid_i, pt_ready_o, {pt_meta_i, pt_x_i, pt_y_i},
+                                flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(sched_pair, pair_valid_i, pair_ready_o, {pair_meta_i, pair_x_i,
+                                                                         pair_y_i}, flush_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(sched_bwr, bwr_valid_o, bwr_ready_i, {bwr_op_o, bwr_bucket_o,
+                                                                      bwr_x_o, bwr_y_o}, clear)
   `GV_ASSERT(sched_pt_reduced, pt_valid_i |-> ((pt_x_i < P_MOD) && (pt_y_i < P_MOD)))
   `GV_ASSERT(sched_pt_bucket_range,
              pt_valid_i |-> ((32'(pt_meta_i.bucket) >> BUCKET_ADDR_BITS) == 0))

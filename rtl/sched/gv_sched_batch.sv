@@ -241,7 +241,7 @@ module gv_sched_batch
   assign op_payload  = {op_meta_o, op_x1_o, op_y1_o, op_x2_o, op_y2_o};
   assign den_payload = {den_meta_o, den_value_o};
 
-  `GV_ASSERT_HANDSHAKE(batch_op, op_valid_o, op_ready_i, op_payload, clk_i, rst_ni && !clear_i)
-  `GV_ASSERT_HANDSHAKE(batch_den, den_valid_o, den_ready_i, den_payload, clk_i, rst_ni && !clear_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(batch_op, op_valid_o, op_ready_i, op_payload, clear_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(batch_den, den_valid_o, den_ready_i, den_payload, clear_i)
 
 endmodule

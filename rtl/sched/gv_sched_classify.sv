@@ -599,7 +599,6 @@ module gv_sched_classify
   `GV_ASSERT(classify_no_zero_den, slot_push |-> (is_double ? !(&zero_chunks(stage4_double_q
                                    )) : !same_x))
   `GV_ASSERT(classify_no_parity_error, !(read_error || write_error))
-  `GV_ASSERT_HANDSHAKE(classify_brd, brd_valid_o, brd_ready_i, brd_bucket_o, clk_i,
-                       rst_ni && !clear_i)
+  `GV_ASSERT_HANDSHAKE_WITHDRAW(classify_brd, brd_valid_o, brd_ready_i, brd_bucket_o, clear_i)
 
 endmodule
