@@ -482,6 +482,13 @@ Weak points of the fault handling:
 - The scrub write-back race (a bucket write between a scrub read and its
   write-back) is only hit by chance in the scrubbing cases, and the
   testbench cannot see whether a scrub write-back was dropped.
+- The reduction's check that no single inversion is requested for a
+  rejected window (reduce_no_rejected_inversion) reads the window's failure
+  flag, which the conversion to affine tests only once, before it starts. A
+  scrub read that finds an uncorrectable word in an occupied bucket during
+  the conversion raises the flag, and the inversion that follows would then
+  fail the check in simulation, while the window fails and is retried as it
+  should (by reasoning, not run, and no case injects there).
 - When a flush times out while the on-curve check's multiplier request is
   held, the multiplier can take the request after the flush ends, and its
   result then fails the on-curve check's result assertion in simulation.
