@@ -465,7 +465,7 @@ class Case:
         for action in spec.get("reset_actions", []):
             self.action(-1, dict(action, event="reset"), 0, 0, 0)
         self.emit("reset")
-        phases = spec.get("phases", [{"jobs": spec.get("jobs", [])}])
+        phases = expand_sweeps(spec.get("phases", [{"jobs": spec.get("jobs", [])}]))
         for phase in phases:
             if "idle" in phase:
                 self.emit("idle", phase["idle"])
@@ -524,6 +524,28 @@ class Case:
                 self.emit(f"{channel}hold", f"{addr:x}", stall["cycles"])
             else:
                 self.emit("stall", f"{addr:x}", stall.get("nth", 1), stall["cycles"])
+
+
+def expand_sweeps(phases):
+    """A phase with "sweep": {"count": N, "step": S} runs N times, each run with every action of its
+    jobs S cycles later than the run before."""
+    out = []
+    for phase in phases:
+        sweep = phase.get("sweep")
+        if sweep is None:
+            out.append(phase)
+            continue
+        for run in range(sweep["count"]):
+            shift = run * sweep["step"]
+            jobs = []
+            for job in phase["jobs"]:
+                copy = dict(job, actions=[dict(action, delay=action.get("delay", 0) + shift)
+                                          for action in job.get("actions", [])])
+                if "name" in job:
+                    copy["name"] = f"{job['name']}, run {run}"
+                jobs.append(copy)
+            out.append(dict({key: value for key, value in phase.items() if key != "sweep"}, jobs=jobs))
+    return out
 
 
 def main():

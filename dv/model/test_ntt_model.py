@@ -4,6 +4,7 @@ import random
 import galois
 import pytest
 
+import gen_ntt_case
 import gen_ntt_fields
 import ntt_model as model
 from ntt_field import FIELD_BITS, ROOT_LOG, TEST_FIELD_BITS, TEST_TWO_ADICITY, field, find_test_prime, two_adicity
@@ -455,3 +456,14 @@ def test_first_bad_in_tile_order():
     assert model.first_bad(plan[1], 13, 1, [16, 960]) == 16
     assert model.first_bad(model.pass_plan(6, 6)[0], 6, 2, [100, 70]) == 70
     assert model.first_bad(plan[0], 13, 1, []) is None
+
+
+def test_sweep_runs():
+    abort = {"kind": "abort", "event": "written", "pass": 0, "delay": 4}
+    phases = [{"jobs": [{"n": 5}]},
+              {"sweep": {"count": 3, "step": 2}, "jobs": [{"n": 7, "actions": [abort], "name": "swept"}]}]
+    runs = gen_ntt_case.expand_sweeps(phases)
+    assert len(runs) == 4 and runs[0] is phases[0]
+    assert [run["jobs"][0]["actions"][0]["delay"] for run in runs[1:]] == [4, 6, 8]
+    assert [run["jobs"][0]["name"] for run in runs[1:]] == ["swept, run 0", "swept, run 1", "swept, run 2"]
+    assert all("sweep" not in run for run in runs) and abort["delay"] == 4
