@@ -66,24 +66,29 @@ slice in it:
 | mutants | 15 | one case per planted fault |
 | formal | 15 | the proofs, split so that no task is much longer than the others |
 
-We timed `.ci/run` with `CI=true` and an empty HOME on clean clones of
-commits 153baf3 and ddcdf2f, whose code is that of the shipped tree (later
-commits change only documents, the README and the result column of the
-planted fault table), once on the idle eight cores and once held to two
-(`taskset -c 0,1 bash .ci/run`, so that `nproc` gives 2). The rows of
-commit a940286 are the runs of the tree before the RTL repairs. The part
+We timed `.ci/run` with `CI=true` and an empty HOME on clean clones.
+Commit 955149c holds the code of the shipped tree (later commits change
+only documents and the README) and ran on the idle eight cores. It has
+not been run held to two cores (`taskset -c 0,1 bash .ci/run`, so that
+`nproc` gives 2). The two-core figure is that of commit ddcdf2f, before
+the handshake checks that a flush may withdraw were written in their
+present form and before the four abort sweeps of both blocks, which take
+about 80 s of processor time in the test part. Commits 153baf3 and ddcdf2f
+hold the same code as each other, and the rows of commit a940286 are the
+runs of the tree before the RTL repairs. The part
 times are wall times of parts that run side by side, so they do not add up
 to the whole. The whole command's time counts from the start of `.ci/run`,
 the installation of the Python packages included.
 
 | run | whole command | processor time | lint and elab | test | coverage | mutants | formal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
+| 955149c, eight cores | 21.7 minutes | 166 minutes | 28 s and 7 s | 1,208 s | 1,244 s | 1,269 s | 968 s |
 | 153baf3, eight cores | 22.0 minutes | 168 minutes | 24 s and 8 s | 1,237 s | 1,264 s | 1,289 s | 918 s |
 | ddcdf2f, two cores | 80.2 minutes | 159 minutes | 63 s and 8 s | 4,400 s | 4,418 s | 4,742 s | 1,157 s |
 | a940286, eight cores | 16.2 minutes | 122 minutes | 25 s and 6 s | 896 s | 924 s | 923 s | 614 s |
 | a940286, two cores | 58.8 minutes | 116 minutes | 40 s and 4 s | 3,224 s | 2,317 s | 3,468 s | 802 s |
 
-Every part passed in both runs. The eight-core run is within its
+Every part passed in every run. The eight-core runs are within their
 limit of 30 minutes. The two-core run misses its limit of 75 minutes by 5
 minutes, and it is listed under the known issues of gv_ntt. For its first
 31 minutes the other six cores of the machine ran the 96-bit layout and an
@@ -94,7 +99,7 @@ about 5 minutes of it (the largest, ntt_timeout_drain_bus_error at the
 default build, 70 s). The rest of the growth over the runs of a940286 was
 not traced. rate_uniform_bls and ntt_rate_batch_inverse, each run on a
 core of its own beside the two-core run, took 43 s and 78 s of processor
-time on the shipped tree and 36 s and 101 s on commit 288c64c, so neither
+time on commit ddcdf2f and 36 s and 101 s on commit 288c64c, so neither
 the testbench nor the RTL is slower by more than that spread.
 
 Before this plan the four long parts ran side by side with one job per
@@ -389,8 +394,9 @@ control) requires.
 
 `make synth`, `make synth-f96`, the layout, both equivalence checks and
 both gate-level runs (the steps of `make pnr`) ran on commit 7e2d87b, whose
-RTL, constraints and layout settings are those of the shipped tree, and
-their rows give those runs. The rows of `make test`, `make coverage`,
+constraints and layout settings are those of the shipped tree, and
+their rows give those runs. Its RTL differs from the shipped RTL only in
+assertions and comments, which synthesis does not build. The rows of `make test`, `make coverage`,
 `make mutants` and `make formal` come from the test command's run on the
 shipped tree (see Building and testing). `make upsets`, `make sweep` and the
 reduction upset plan last ran on a clean clone of 2288651 and have not run
@@ -644,7 +650,7 @@ The figures below were measured by the make target in the last column.
 The rows of `make test`, `make coverage`, `make mutants` and `make formal`
 come from the test command's run on the shipped tree (see Building and
 testing), and the synthesis and gate-level rows from commit 7e2d87b, whose
-RTL is that of the shipped tree. `make rate-ntt`, `make sweep-ntt` and
+RTL differs from the shipped RTL only in assertions and comments. `make rate-ntt`, `make sweep-ntt` and
 `make upsets-ntt` last ran on an earlier RTL, before the drain check of a
 failed first attempt (`rtl/ntt/gv_ntt_fetch.sv`, `gv_ntt_fetch_land.sv`,
 `gv_ntt_job.sv`, `gv_ntt_host.sv` and `gv_ntt.sv`) and the move of the
@@ -716,9 +722,10 @@ register would have hit both copies alike, where the compare cannot see it.
 
 These items are open for gv_ntt. Missed targets and checks come first.
 
-- The test command took 80.2 minutes on two cores, over its limit of 75
-  minutes, and 22.0 minutes on eight (see Building and testing). Its
-  processor time, 159 to 168 minutes, is about 50 minutes over the plan.
+- The test command took 80.2 minutes on two cores (commit ddcdf2f), over
+  its limit of 75 minutes, and 21.7 minutes on eight on the shipped code
+  (see Building and testing). Its processor time, 159 to 168 minutes, is
+  about 50 minutes over the plan.
   gv_ntt's coverage on 57 cases (no selection has been made, as for
   gv_msm) and the clean reruns of the planted faults' cases, which the test
   part also runs, are the parts that could be cut without dropping a check.
